@@ -1,0 +1,11 @@
+// flush from commit: a trap, an xret, a csr write, fence.i or a replayed load
+// every uncommitted micro-op is squashed; fetch restarts at pc
+interface dgf_flush_if;
+  import dgf_pkg::*;
+
+  logic   valid;
+  vaddr_t pc;
+
+  modport rob(output valid, output pc);
+  modport sink(input valid, input pc);
+endinterface
