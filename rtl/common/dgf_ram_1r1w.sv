@@ -1,0 +1,95 @@
+module dgf_ram_1r1w
+  import dgf_ram_macro_pkg::*;
+#(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                 clk,
+    input  logic                 read_en,
+    input  logic [AddrWidth-1:0] read_addr,
+    output logic [    WIDTH-1:0] read_data,
+    input  logic                 write_en,
+    input  logic [AddrWidth-1:0] write_addr,
+    input  logic [    WIDTH-1:0] write_data
+);
+
+  // a read of the word written in the same cycle returns the old word
+`ifdef DGF_ASAP7
+  localparam bit MapToMacros = 1'b1;
+`else
+  localparam bit MapToMacros = 1'b0;
+`endif
+  localparam bit UseMacro = MapToMacros && (DEPTH * WIDTH > FlopLimitBits);
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Kind = best_register_file(DEPTH, WIDTH);
+    localparam macro_shape_t Shape = register_file_shape(Kind);
+    localparam int unsigned Rows = tiles(DEPTH, Shape.depth);
+    localparam int unsigned Columns = tiles(WIDTH, Shape.width);
+    localparam int unsigned MacroAddrWidth = $clog2(Shape.depth);
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned FullAddrWidth = MacroAddrWidth + RowWidth;
+    localparam int unsigned PaddedWidth = Columns * Shape.width;
+
+    logic [FullAddrWidth-1:0] full_read_addr;
+    logic [FullAddrWidth-1:0] full_write_addr;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] last_read_row;
+    logic [PaddedWidth-1:0] padded_write_data;
+    logic [Rows-1:0][PaddedWidth-1:0] row_read_data;
+    // the last column pads to the macro width, and its spare bits are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PaddedWidth-1:0] padded_read_data;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign full_read_addr    = FullAddrWidth'(read_addr);
+    assign full_write_addr   = FullAddrWidth'(write_addr);
+    assign read_row          = (Rows > 1) ? full_read_addr[MacroAddrWidth+:RowWidth] : '0;
+    assign write_row         = (Rows > 1) ? full_write_addr[MacroAddrWidth+:RowWidth] : '0;
+    assign padded_write_data = PaddedWidth'(write_data);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Columns; c++) begin : g_column
+        dgf_ram_1r1w_macro #(
+            .KIND(Kind)
+        ) tile (
+            .clk       (clk),
+            .read_en   (read_en && (read_row == RowWidth'(r))),
+            .read_addr (full_read_addr[MacroAddrWidth-1:0]),
+            .read_data (row_read_data[r][c*Shape.width+:Shape.width]),
+            .write_en  (write_en && (write_row == RowWidth'(r))),
+            .write_addr(full_write_addr[MacroAddrWidth-1:0]),
+            .write_data(padded_write_data[c*Shape.width+:Shape.width])
+        );
+      end
+    end
+
+    // row of the last read picks the output
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        last_read_row <= read_row;
+      end
+    end
+
+    assign padded_read_data = row_read_data[last_read_row];
+    assign read_data        = padded_read_data[WIDTH-1:0];
+
+  end else begin : g_flops
+    logic [WIDTH-1:0] words[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (write_en) begin
+        words[write_addr] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_en) begin
+        read_data <= words[read_addr];
+      end
+    end
+  end
+
+endmodule
