@@ -1,0 +1,227 @@
+# File lists (rtl/*.f, tb.f) hold one source or option a line, with paths from the repository root,
+# and nest with -f. Every target runs from the root and writes under build/.
+
+SHELL := /bin/bash
+NPROC := $(shell nproc)
+BUILD := build
+
+include tools/tools.mk
+include syn/synth.mk
+
+.PHONY: all lint test elab synth model clean FORCE
+.SECONDEXPANSION:
+
+all: lint test elab
+
+clean:
+	rm -rf $(BUILD)
+
+# lint
+#
+# Each rtl/dgf_<name>.f is linted with dgf_<name> as its top, in the simulation build and in the
+# synthesis build with the macro models. rtl/dgf_common.f is a library with no top of its own.
+
+FILE_LISTS := $(wildcard rtl/*.f)
+LIST_NAMES := $(patsubst rtl/%.f,%,$(FILE_LISTS))
+LIBRARY_LISTS := dgf_common
+MACRO_MODELS := rtl/common/asap7/models.f
+LINT_DIR := $(BUILD)/lint
+
+# several tops are expected in a library list
+lint_top = $(if $(filter $(1),$(LIBRARY_LISTS)),-Wno-MULTITOP,--top-module $(1))
+slang_top = $(if $(filter $(1),$(LIBRARY_LISTS)),,--top $(1))
+
+VERILATOR_LINT := verilator --lint-only -Wall
+SLANG_LINT := slang -q -Werror
+
+LINT_RUNS := $(foreach name,$(LIST_NAMES),$(addprefix $(LINT_DIR)/$(name).,verilator slang \
+  verilator_synth slang_synth))
+
+lint: $(LINT_RUNS)
+
+$(LINT_DIR)/%.verilator: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR_LINT) --Mdir $(LINT_DIR)/obj_$* $(call lint_top,$*) -f rtl/$*.f
+
+$(LINT_DIR)/%.slang: FORCE
+	@mkdir -p $(@D)
+	$(SLANG_LINT) $(call slang_top,$*) -f rtl/$*.f
+
+$(LINT_DIR)/%.verilator_synth: FORCE
+	@mkdir -p $(@D)
+	$(VERILATOR_LINT) --Mdir $(LINT_DIR)/obj_synth_$* $(addprefix -D,$(SYNTH_DEFINES)) \
+	  $(call lint_top,$*) -f rtl/$*.f -f $(MACRO_MODELS)
+
+$(LINT_DIR)/%.slang_synth: FORCE
+	@mkdir -p $(@D)
+	$(SLANG_LINT) $(addprefix -D,$(SYNTH_DEFINES)) $(call slang_top,$*) -f rtl/$*.f \
+	  -f $(MACRO_MODELS)
+
+# tests
+#
+# A test is a name in TESTS with its command in TEST_CMD_<name>, and optional prerequisites in
+# TEST_DEPS_<name> and a time limit in seconds in TEST_TIMEOUT_<name>. It passes when the command
+# exits 0 and its log holds a line that matches TEST_PASS_PATTERN and none that matches
+# TEST_FAIL_PATTERN (both extended regular expressions, with _<name> versions for one test).
+# $(eval $(call sim_test,name,file list,top,seed,more options)) declares a simulator test.
+#
+# dv/unit/<name>/tests.mk declares the unit's tests. A unit without one but with dv/unit/<name>/tb.f
+# gets the test <name>, which runs the top module tb_<name> with seed 1. The top-level testbench
+# and programs come from dv/tb/tb.mk and dv/tests/tests.mk.
+#
+# dv/known_failures.txt names tests that are known to fail, one a line with its reason after the
+# name. They still run and are reported, but only other failures fail the target.
+
+TESTS :=
+TEST_TIMEOUT := 600
+TEST_PASS_PATTERN := ^(TEST PASSED|PASS )
+TEST_FAIL_PATTERN := ^(TEST FAILED|FAIL )
+TEST_DIR := $(BUILD)/test
+KNOWN_FAILURES := dv/known_failures.txt
+
+define sim_test
+TESTS += $(1)
+TEST_CMD_$(1) = $$(call sim_command,$(2),$(3),$(4),$(5))
+endef
+
+define default_unit_test
+TESTS += $(1)
+TEST_CMD_$(1) = $$(call sim_command,dv/unit/$(1)/tb.f,tb_$(1),1)
+endef
+
+UNIT_NAMES := $(notdir $(patsubst %/,%,$(wildcard dv/unit/*/)))
+include $(wildcard dv/unit/*/tests.mk)
+$(foreach unit,$(UNIT_NAMES),$(if $(wildcard dv/unit/$(unit)/tests.mk),,\
+  $(if $(wildcard dv/unit/$(unit)/tb.f),$(eval $(call default_unit_test,$(unit))))))
+
+-include dv/tb/tb.mk
+-include dv/tests/tests.mk
+
+DUPLICATE_TESTS := $(shell echo $(TESTS) | tr ' ' '\n' | sort | uniq -d)
+ifneq ($(DUPLICATE_TESTS),)
+$(error tests declared twice: $(DUPLICATE_TESTS))
+endif
+
+# make test TEST_FILTER='name ..' runs only these
+ifneq ($(TEST_FILTER),)
+TESTS := $(filter $(TEST_FILTER),$(TESTS))
+endif
+
+test:
+	@rm -rf $(TEST_DIR) && mkdir -p $(TEST_DIR)
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(addprefix $(TEST_DIR)/,$(addsuffix .status,$(TESTS))) \
+	  > $(TEST_DIR)/make.log 2>&1 || true
+	@$(test_summary)
+
+# the status file is written by every run that starts, so a missing one means a prerequisite failed
+$(TEST_DIR)/%.status: FORCE $$(TEST_DEPS_$$*)
+	$(file >$(TEST_DIR)/$*.sh,$(TEST_CMD_$*))
+	@rc=0; timeout $(or $(TEST_TIMEOUT_$*),$(TEST_TIMEOUT)) bash $(TEST_DIR)/$*.sh \
+	  > $(TEST_DIR)/$*.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "time-out after $(or $(TEST_TIMEOUT_$*),$(TEST_TIMEOUT)) s" > $@; \
+	elif [ $$rc -ne 0 ]; then echo "exit status $$rc" > $@; \
+	elif grep -q -E '$(or $(TEST_FAIL_PATTERN_$*),$(TEST_FAIL_PATTERN))' $(TEST_DIR)/$*.log; then \
+	  echo "the log reports a failure" > $@; \
+	elif ! grep -q -E '$(or $(TEST_PASS_PATTERN_$*),$(TEST_PASS_PATTERN))' $(TEST_DIR)/$*.log; then \
+	  echo "no pass line in the log" > $@; \
+	else echo pass > $@; fi
+
+define test_summary
+passed=0; failed=0; known=0; \
+[ -n "$(strip $(TESTS))" ] || { echo "no tests declared"; failed=1; }; \
+if [ -f $(KNOWN_FAILURES) ] && grep -v -E '^\s*(#|$$)' $(KNOWN_FAILURES) | grep -q -v -E '^\S+\s+\S'; then \
+  echo "$(KNOWN_FAILURES): every line needs a test name and a reason"; failed=$$((failed + 1)); fi; \
+for name in $(TESTS); do \
+  status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo "did not run"); \
+  reason=$$([ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n { $$1 = ""; sub(/^ +/, ""); print; exit }' \
+    $(KNOWN_FAILURES)); \
+  if [ "$$status" = pass ]; then \
+    passed=$$((passed + 1)); \
+    if [ -n "$$reason" ]; then echo "PASS    $$name (listed as a known failure)"; else echo "PASS    $$name"; fi; \
+  elif [ -n "$$reason" ]; then \
+    known=$$((known + 1)); echo "KNOWN   $$name: $$status; known failure: $$reason"; \
+  else \
+    failed=$$((failed + 1)); echo "FAIL    $$name: $$status, log $(TEST_DIR)/$$name.log"; \
+  fi; \
+done; \
+echo "$$known known failures"; \
+echo "$$passed passed, $$failed failed"; \
+[ $$failed -eq 0 ]
+endef
+
+# elaboration check
+#
+# The whole core once rtl/dgf_core.f exists, else every unit list. The library list has no top, so
+# each wrapper is elaborated alone, the RAMs at sizes that take flops and macros.
+
+ELAB_DIR := $(BUILD)/elab
+ELAB_MODELS := $(shell cat $(MACRO_MODELS))
+
+ifneq ($(wildcard rtl/dgf_core.f),)
+ELAB_RUNS := dgf_core
+else
+ELAB_RUNS := $(filter-out $(LIBRARY_LISTS),$(LIST_NAMES)) \
+  common_fifo common_sync common_ram_1p common_ram_1p_macro common_ram_1r1w common_ram_1r1w_macro
+endif
+
+ELAB_TOP_common_fifo := dgf_fifo
+ELAB_PARAMS_common_fifo := DEPTH=5 WIDTH=16
+ELAB_TOP_common_sync := dgf_sync
+ELAB_PARAMS_common_sync := WIDTH=3
+ELAB_TOP_common_ram_1p := dgf_ram_1p
+ELAB_PARAMS_common_ram_1p := DEPTH=64 WIDTH=64
+ELAB_TOP_common_ram_1p_macro := dgf_ram_1p
+ELAB_PARAMS_common_ram_1p_macro := DEPTH=1000 WIDTH=70
+ELAB_TOP_common_ram_1r1w := dgf_ram_1r1w
+ELAB_PARAMS_common_ram_1r1w := DEPTH=48 WIDTH=70
+ELAB_TOP_common_ram_1r1w_macro := dgf_ram_1r1w
+ELAB_PARAMS_common_ram_1r1w_macro := DEPTH=256 WIDTH=100
+$(foreach run,$(filter common_%,$(ELAB_RUNS)),$(eval ELAB_LIST_$(run) := rtl/dgf_common.f))
+
+elab: $(addprefix $(ELAB_DIR)/,$(addsuffix .log,$(ELAB_RUNS)))
+
+$(ELAB_DIR)/%.log: FORCE
+	@mkdir -p $(@D)
+	@echo "elab $*"
+	@$(call elab_command,$(or $(ELAB_TOP_$*),$*),$(or $(ELAB_LIST_$*),rtl/$*.f),$(ELAB_PARAMS_$*),\
+	  $(ELAB_MODELS)) > $@ 2>&1 || { cat $@; exit 1; }
+
+# synthesis, not run in CI
+#
+# The core and each unit alone at the slow corner; prints cells without macros, macros and the
+# worst setup slack of each.
+
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_UNITS := $(filter-out $(LIBRARY_LISTS),$(LIST_NAMES))
+
+synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /synth.log,$(SYNTH_UNITS)))
+	@if [ -z "$(strip $(SYNTH_UNITS))" ]; then echo "no unit file lists in rtl/"; exit 1; fi
+	@printf '%-16s %10s %8s %14s\n' unit cells macros "worst slack ps"
+	@for unit in $(SYNTH_UNITS); do \
+	  grep -h '^synthesis result:' $(SYNTH_DIR)/$$unit/synth.log | \
+	    awk '{ printf "%-16s %10s %8s %14s\n", $$3, $$5, $$7, $$9 }'; \
+	done
+
+# units run one after another, each on every core
+.NOTPARALLEL: synth
+$(SYNTH_DIR)/%/synth.log: FORCE
+	@mkdir -p $(@D)
+	@echo "synth $*"
+	@$(call synth_command,$*,rtl/$*.f,$(@D),$(SYNTH_PARAMS_$*)) > $@ 2>&1 || { tail -20 $@; exit 1; }
+	@grep -q '^synthesis result:' $@ || { echo "$@: no result line"; exit 1; }
+
+# protocol models
+#
+# model/model.mk adds its targets to MODEL_TARGETS.
+
+MODEL_TARGETS :=
+-include model/model.mk
+
+model: $(MODEL_TARGETS)
+	@if [ -z "$(strip $(MODEL_TARGETS))" ]; then echo "no protocol models declared"; exit 1; fi
+
+# make print-NAME shows a variable to scripts
+print-%: FORCE
+	@echo '$($*)'
+
+FORCE:
