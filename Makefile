@@ -94,6 +94,7 @@ include $(wildcard dv/unit/*/tests.mk)
 $(foreach unit,$(UNIT_NAMES),$(if $(wildcard dv/unit/$(unit)/tests.mk),,\
   $(if $(wildcard dv/unit/$(unit)/tb.f),$(eval $(call default_unit_test,$(unit))))))
 
+-include dv/model/model.mk
 -include dv/tb/tb.mk
 -include dv/tests/tests.mk
 
