@@ -12,6 +12,9 @@ sim_command = $(call sim_run,$(1),,$(2),$(3),$(4))
 sim_random_start = --two-state=random:$(1) --two-state-module $(2)
 
 sim_define = +define+$(1)
+
+# $(call sim_dpi_lib,shared library): a DPI-C library loaded at run time
+sim_dpi_lib = -sv_lib $(1)
 sim_parameter = -G$(1)
 
 # a log line of a source that does not build, as against a check that fails at run time
