@@ -43,6 +43,7 @@ void dgf_ref_set_mip(uint64_t mip);
 void dgf_ref_set_time(uint64_t mtime);
 uint64_t dgf_ref_read_reg(int fp, int index);
 uint64_t dgf_ref_read_csr(int csr);
+/* returns 1 once tohost has been written, with its value */
 int  dgf_ref_tohost(uint64_t *value);
 
 /* additions: memory map (before init), full commit record, csr sync */

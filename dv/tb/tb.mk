@@ -1,0 +1,81 @@
+# top-level testbench
+#
+#   make tb-sim TB_ELF=build/tests/sieve.elf [TB_SEED=n] [TB_ARGS='+backpressure=30']
+#   make tb-verilate                            build the testbench under Verilator
+#   make tb-vl-run TB_ELF=...                   run one program on that build
+#   make tb-cov-build, make tb-cov-run TB_ELF=...  the same with coverage
+#
+# The simulator's own command line comes from the tools make include, which
+# defines sim_run (file lists, DPI library, top, seed, arguments).
+
+TB_ROOT := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+ifndef MODEL_LIB
+include $(TB_ROOT)/../model/model.mk
+endif
+
+TB_BUILD ?= build/tb
+TB_RTL_F ?= rtl/dgf_core.f
+TB_F := $(TB_ROOT)/tb.f
+TB_SV := $(shell cat $(TB_F))
+TB_C := $(TB_ROOT)/dgf_tb_mem.c
+TB_CC ?= gcc
+TB_CFLAGS ?= -O2 -Wall -Werror -fPIC
+TB_DPI_LIB := $(TB_BUILD)/libdgf_tb_dpi.so
+TB_SEED ?= 1
+TB_ELF ?=
+TB_HEX ?=
+TB_ARGS ?=
+TB_NAME = $(basename $(notdir $(TB_ELF)))
+TB_LOG = $(TB_BUILD)/$(TB_NAME).$(TB_SEED)
+TB_PLUSARGS = +elf=$(TB_ELF) $(if $(TB_HEX),+hex=$(TB_HEX)) $(TB_ARGS)
+TB_RTL_SV = $(filter %.sv %.v,$(shell cat $(TB_RTL_F) 2>/dev/null))
+
+VERILATOR ?= verilator
+TB_VL_FLAGS := --binary --timing --assert -Wno-fatal --top-module tb --build-jobs 0 -LDFLAGS -lm
+TB_VL_BIN := $(TB_BUILD)/vl/Vtb
+TB_COV_BIN := $(TB_BUILD)/vlcov/Vtb
+
+# the run's verdict is its last PASS or FAIL line and the exit status
+TB_VERDICT = status=$$?; grep -E '^(PASS|FAIL|perf|bandwidth|tb:)' $(1); \
+  grep -q '^PASS ' $(1) && test $$status -eq 0
+
+.PHONY: tb-sim tb-verilate tb-vl-run tb-cov-build tb-cov-run tb-check-elf
+
+tb-check-elf:
+	@test -n "$(TB_ELF)" || { echo "FAIL tb: TB_ELF is not set"; exit 1; }
+	@test -f "$(TB_ELF)" || { echo "FAIL tb: $(TB_ELF) does not exist"; exit 1; }
+
+# bus model and reference model, built with the model's own flags
+$(TB_DPI_LIB): $(TB_C) $(MODEL_OBJECTS)
+	@mkdir -p $(@D)
+	$(TB_CC) $(TB_CFLAGS) -shared -o $@ $(TB_C) $(MODEL_OBJECTS) -lm
+
+tb-sim: $(TB_DPI_LIB) tb-check-elf
+	$(if $(sim_run),,$(error sim_run is not defined: include the tools make include))
+	$(call sim_run,$(TB_RTL_F) $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)),tb,$(TB_SEED),$(TB_PLUSARGS)) \
+	  > $(TB_LOG).log 2>&1; $(call TB_VERDICT,$(TB_LOG).log)
+
+$(TB_VL_BIN): $(TB_SV) $(TB_C) $(MODEL_LIB) $(TB_F) $(TB_RTL_F) $(TB_RTL_SV)
+	@mkdir -p $(TB_BUILD)/vl
+	$(VERILATOR) $(TB_VL_FLAGS) -Mdir $(TB_BUILD)/vl -o Vtb \
+	  -f $(TB_RTL_F) -f $(TB_F) $(TB_C) $(abspath $(MODEL_LIB))
+
+$(TB_COV_BIN): $(TB_SV) $(TB_C) $(MODEL_LIB) $(TB_F) $(TB_RTL_F) $(TB_RTL_SV)
+	@mkdir -p $(TB_BUILD)/vlcov
+	$(VERILATOR) $(TB_VL_FLAGS) --coverage-line --coverage-user -Mdir $(TB_BUILD)/vlcov -o Vtb \
+	  -f $(TB_RTL_F) -f $(TB_F) $(TB_C) $(abspath $(MODEL_LIB))
+
+tb-verilate: $(TB_VL_BIN)
+
+tb-cov-build: $(TB_COV_BIN)
+
+tb-vl-run: $(TB_VL_BIN) tb-check-elf
+	$(TB_VL_BIN) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(TB_PLUSARGS) \
+	  > $(TB_LOG).vl.log 2>&1; $(call TB_VERDICT,$(TB_LOG).vl.log)
+
+tb-cov-run: $(TB_COV_BIN) tb-check-elf
+	@mkdir -p $(TB_BUILD)/coverage
+	$(TB_COV_BIN) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 \
+	  +verilator+coverage+file+$(TB_BUILD)/coverage/$(TB_NAME).$(TB_SEED).dat $(TB_PLUSARGS) \
+	  > $(TB_LOG).cov.log 2>&1; $(call TB_VERDICT,$(TB_LOG).cov.log)
