@@ -94,9 +94,9 @@ include $(wildcard dv/unit/*/tests.mk)
 $(foreach unit,$(UNIT_NAMES),$(if $(wildcard dv/unit/$(unit)/tests.mk),,\
   $(if $(wildcard dv/unit/$(unit)/tb.f),$(eval $(call default_unit_test,$(unit))))))
 
+-include dv/tests/tests.mk
 -include dv/model/model.mk
 -include dv/tb/tb.mk
--include dv/tests/tests.mk
 
 DUPLICATE_TESTS := $(shell echo $(TESTS) | tr ' ' '\n' | sort | uniq -d)
 ifneq ($(DUPLICATE_TESTS),)

@@ -3,7 +3,8 @@
 MODEL_DIR ?= dv/model
 MODEL_BUILD ?= build/refmodel
 MODEL_TEST_DIR ?= dv/tests/cases/model
-REFCHECK_ELFS ?= build/tests/model
+# the model's own programs and every program that Spike can run
+REFCHECK_ELFS ?= build/tests/model $(addprefix build/tests/,$(addsuffix .elf,$(TESTS_SPIKE)))
 PYTHON ?= python3
 RISCV_PREFIX ?= riscv64-unknown-elf-
 
@@ -47,7 +48,7 @@ build/tests/model/%.elf: $(MODEL_TEST_DIR)/%.S $(MODEL_TEST_DIR)/model.ld $(MODE
 
 model-tests: $(MODEL_TEST_ELFS)
 
-refcheck: $(MODEL_RUNNER) model-tests
+refcheck: $(MODEL_RUNNER) model-tests $(filter %.elf,$(REFCHECK_ELFS))
 	$(PYTHON) dv/scripts/refcheck.py --runner $(MODEL_RUNNER) $(REFCHECK_ELFS)
 
 fpcheck: $(MODEL_FP_TEST)
@@ -59,3 +60,7 @@ TEST_CMD_refcheck = $(MAKE) --no-print-directory refcheck
 TEST_CMD_fpcheck = $(MAKE) --no-print-directory fpcheck
 TEST_PASS_PATTERN_refcheck := ^[1-9][0-9]* passed, 0 failed
 TEST_PASS_PATTERN_fpcheck := ^[1-9][0-9]* passed, 0 failed
+
+TESTS += spike-programs
+TEST_CMD_spike-programs = $(MAKE) --no-print-directory tests-spike
+TEST_PASS_PATTERN_spike-programs := ^spike: [1-9][0-9]* passed, 0 failed

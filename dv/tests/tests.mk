@@ -1,0 +1,99 @@
+# test programs: make tests, make tests-spike
+
+TESTS_ROOT := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+TESTS_CASES := $(TESTS_ROOT)/cases
+TESTS_BUILD ?= build/tests
+RANDGEN := $(TESTS_ROOT)/../scripts/randgen.py
+
+RISCV_PREFIX ?= riscv64-unknown-elf-
+RISCV_CC := $(RISCV_PREFIX)gcc
+RISCV_OBJCOPY := $(RISCV_PREFIX)objcopy
+RISCV_OBJDUMP := $(RISCV_PREFIX)objdump
+PYTHON ?= python3
+DTC ?= dtc
+
+TESTS_ARCH := -march=rv64imafdc_zicsr_zifencei_zba_zbb -mabi=lp64d -mcmodel=medany
+TESTS_CFLAGS := $(TESTS_ARCH) -O2 -g -static -nostdlib -nostartfiles \
+  -ffreestanding -fno-builtin -fno-common -fno-tree-loop-distribute-patterns \
+  -Wall -Wextra -Werror -I$(TESTS_CASES)
+TESTS_LDFLAGS := -T $(TESTS_CASES)/link.ld -Wl,--no-warn-rwx-segments
+TESTS_COMMON := $(TESTS_CASES)/crt0.S $(TESTS_CASES)/dgf_test.h $(TESTS_CASES)/link.ld
+
+KERNELS := $(basename $(notdir $(wildcard $(TESTS_CASES)/kernels/*.c)))
+DIRECTED := $(basename $(notdir $(wildcard $(TESTS_CASES)/directed/*.S $(TESTS_CASES)/directed/*.c)))
+RAND_SEEDS ?= 1 2 3 4 5 6 7 8
+RANDOM_TESTS := $(addprefix rand_,$(RAND_SEEDS)) $(addprefix randfp_,$(RAND_SEEDS))
+
+# These need devices or behaviour that Spike lacks (the timer and interrupt
+# registers, the ordering device, misaligned accesses done in hardware); the
+# reason stands at the top of each test. They run only on the core testbench.
+TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
+  wfi_wake amo_sc_irq_sweep lrsc_irq io_order
+
+TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
+TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
+
+TESTS_OUTPUTS := $(foreach t,$(TESTS_ALL),$(addprefix $(TESTS_BUILD)/$(t),.elf .hex .dump))
+
+.PHONY: tests tests-spike tests-clean FORCE
+tests: $(TESTS_OUTPUTS)
+
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/kernels/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
+	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
+
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.S $(TESTS_COMMON) | $(TESTS_BUILD)
+	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
+
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
+	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
+
+$(TESTS_BUILD)/rand_%.S: $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDGEN) --seed $* -o $@
+
+$(TESTS_BUILD)/randfp_%.S: $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDGEN) --seed $* --fp -o $@
+
+$(TESTS_BUILD)/rand%.elf: $(TESTS_BUILD)/rand%.S $(TESTS_COMMON)
+	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
+
+$(TESTS_BUILD)/%.hex: $(TESTS_BUILD)/%.elf
+	$(RISCV_OBJCOPY) -O verilog $< $@
+
+$(TESTS_BUILD)/%.dump: $(TESTS_BUILD)/%.elf
+	$(RISCV_OBJDUMP) -d -M no-aliases,numeric $< > $@
+
+$(TESTS_BUILD):
+	mkdir -p $@
+
+.PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S
+
+# Spike sees main memory and the device page as plain memory. Its own UART
+# would sit on the device page, so it gets a device tree without one. Its exit
+# status holds only the low byte of the failure code, so its message is
+# checked too.
+SPIKE ?= $(shell $(PYTHON) -c "import os, riscv; print(os.path.join(os.path.dirname(riscv.__file__), 'data', 'bin', 'spike'))" 2>/dev/null)
+SPIKE_TIMEOUT ?= 60
+SPIKE_FLAGS := --isa=rv64imafdc_zicsr_zifencei_zba_zbb \
+  -m0x80000000:0x10000000,0x10000000:0x2000 \
+  --pmpregions=16 --pmpgranularity=4096 --dtb=$(TESTS_BUILD)/spike.dtb
+
+$(TESTS_BUILD)/spike.dtb: $(TESTS_CASES)/spike.dts | $(TESTS_BUILD)
+	$(DTC) -q -I dts -O dtb -o $@ $<
+
+$(TESTS_BUILD)/%.spike: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/spike.dtb FORCE
+	@if [ ! -x "$(SPIKE)" ]; then echo "FAIL $*: no Spike binary"; echo fail > $@; exit 0; fi; \
+	timeout $(SPIKE_TIMEOUT) $(SPIKE) $(SPIKE_FLAGS) $< > $@.log 2>&1; status=$$?; \
+	if [ $$status -eq 0 ] && ! grep -q FAILED $@.log; then \
+	  echo "PASS $*"; echo pass > $@; \
+	else \
+	  echo "FAIL $* (exit $$status) `grep FAILED $@.log`"; echo fail > $@; \
+	fi
+
+tests-spike: $(addprefix $(TESTS_BUILD)/,$(addsuffix .spike,$(TESTS_SPIKE)))
+	@passed=`cat $^ | grep -c '^pass$$'`; failed=`cat $^ | grep -vc '^pass$$'`; \
+	echo "spike: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+FORCE:
+
+tests-clean:
+	rm -rf $(TESTS_BUILD)
