@@ -34,6 +34,10 @@ slang_top = $(if $(filter $(1),$(LIBRARY_LISTS)),,--top $(1))
 VERILATOR_LINT := verilator --lint-only -Wall
 SLANG_LINT := slang -q -Werror
 
+# a unit alone has interface ports at its top; rtl/lint/*.vlt give the waivers and their reasons
+lint_config = $(if $(filter dgf_core,$(1)),rtl/lint/core.vlt,rtl/lint/unit.vlt)
+slang_unit = $(if $(filter dgf_core $(LIBRARY_LISTS),$(1)),,--allow-toplevel-iface-ports)
+
 LINT_RUNS := $(foreach name,$(LIST_NAMES),$(addprefix $(LINT_DIR)/$(name).,verilator slang \
   verilator_synth slang_synth))
 
@@ -41,20 +45,20 @@ lint: $(LINT_RUNS)
 
 $(LINT_DIR)/%.verilator: FORCE
 	@mkdir -p $(@D)
-	$(VERILATOR_LINT) --Mdir $(LINT_DIR)/obj_$* $(call lint_top,$*) -f rtl/$*.f
+	$(VERILATOR_LINT) --Mdir $(LINT_DIR)/obj_$* $(call lint_top,$*) $(call lint_config,$*) -f rtl/$*.f
 
 $(LINT_DIR)/%.slang: FORCE
 	@mkdir -p $(@D)
-	$(SLANG_LINT) $(call slang_top,$*) -f rtl/$*.f
+	$(SLANG_LINT) $(call slang_top,$*) $(call slang_unit,$*) -f rtl/$*.f
 
 $(LINT_DIR)/%.verilator_synth: FORCE
 	@mkdir -p $(@D)
 	$(VERILATOR_LINT) --Mdir $(LINT_DIR)/obj_synth_$* $(addprefix -D,$(SYNTH_DEFINES)) \
-	  $(call lint_top,$*) -f rtl/$*.f -f $(MACRO_MODELS)
+	  $(call lint_top,$*) $(call lint_config,$*) -f rtl/$*.f -f $(MACRO_MODELS)
 
 $(LINT_DIR)/%.slang_synth: FORCE
 	@mkdir -p $(@D)
-	$(SLANG_LINT) $(addprefix -D,$(SYNTH_DEFINES)) $(call slang_top,$*) -f rtl/$*.f \
+	$(SLANG_LINT) $(addprefix -D,$(SYNTH_DEFINES)) $(call slang_top,$*) $(call slang_unit,$*) -f rtl/$*.f \
 	  -f $(MACRO_MODELS)
 
 # tests

@@ -1,0 +1,4 @@
+-f rtl/dgf_rename.f
+dv/checkers/dgf_rename_chk.sv
+dv/checkers/dgf_rename_bind.sv
+dv/unit/rename/tb_rename.sv

@@ -1,0 +1,7 @@
+`verilator_config
+// the package holds the constants and helpers of every unit, and one build uses only part of them
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/dgf_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dgf_pkg.sv"
+// a unit linted alone leaves the far end of each of its interfaces open; the core build checks them
+lint_off -rule UNDRIVEN -file "*rtl/if/*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
