@@ -10,6 +10,8 @@ interface dgf_tlb_if;
   access_e                req_access;
   // a store at the rob head whose page has d clear: set d, then refill
   logic                   req_dirty;
+  // effective privilege of the access, which picks the regime and the pmp rules
+  priv_e                  req_priv;
 
   logic                   resp_valid;
   logic       [VPN_W-1:0] resp_vpn;
@@ -28,6 +30,7 @@ interface dgf_tlb_if;
       output req_vpn,
       output req_access,
       output req_dirty,
+      output req_priv,
       input resp_valid,
       input resp_vpn,
       input resp_access,
@@ -44,6 +47,7 @@ interface dgf_tlb_if;
       input req_vpn,
       input req_access,
       input req_dirty,
+      input req_priv,
       output resp_valid,
       output resp_vpn,
       output resp_access,

@@ -1,0 +1,20 @@
+bind dgf_mmu dgf_mmu_chk mmu_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tlb_req_valid   ({itlb.req_valid, dtlb.req_valid}),
+    .tlb_req_ready   ({itlb.req_ready, dtlb.req_ready}),
+    .tlb_resp_valid  ({itlb.resp_valid, dtlb.resp_valid}),
+    .flush_all       (itlb.flush_all),
+    .flush_vpn_valid (itlb.flush_vpn_valid),
+    .ptw_req_valid   (ptw.req_valid),
+    .ptw_req_ready   (ptw.req_ready),
+    .ptw_req_id      (ptw.req_id),
+    .ptw_req_paddr   (ptw.req_paddr),
+    .ptw_req_update  (ptw.req_update),
+    .ptw_req_expected(ptw.req_expected),
+    .ptw_req_set_bits(ptw.req_set_bits),
+    .ptw_resp_valid  (ptw.resp_valid),
+    .ptw_resp_id     (ptw.resp_id),
+    .sfence_request  (fence.sfence_request),
+    .sfence_done     (fence.sfence_done)
+);

@@ -1,0 +1,103 @@
+module dgf_mmu_chk
+  import dgf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] tlb_req_valid,
+    input logic [1:0] tlb_req_ready,
+    input logic [1:0] tlb_resp_valid,
+    input logic       flush_all,
+    input logic       flush_vpn_valid,
+
+    input logic                ptw_req_valid,
+    input logic                ptw_req_ready,
+    input logic                ptw_req_id,
+    input logic  [PADDR_W-1:3] ptw_req_paddr,
+    input logic                ptw_req_update,
+    input xlen_t               ptw_req_expected,
+    input logic  [        7:0] ptw_req_set_bits,
+    input logic                ptw_resp_valid,
+    input logic                ptw_resp_id,
+
+    input logic sfence_request,
+    input logic sfence_done
+);
+
+  logic flush;
+  assign flush = flush_all || flush_vpn_valid;
+
+  // page-table requests hold still until taken
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ptw_req_valid))
+  else $error("%m: unknown ptw request valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_req_valid && !ptw_req_ready |=>
+      ptw_req_valid && $stable(
+      {ptw_req_id, ptw_req_paddr, ptw_req_update, ptw_req_expected, ptw_req_set_bits}
+  ))
+  else $error("%m: ptw request changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ptw_req_valid && ptw_req_update |->
+      ptw_req_set_bits != '0)
+  else $error("%m: ptw update sets no bit");
+
+  // one page-table request out per walker
+  logic [1:0] ptw_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptw_out <= '0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        if (ptw_req_valid && ptw_req_ready && (ptw_req_id == 1'(w))) begin
+          assert (!ptw_out[w] || (ptw_resp_valid && ptw_resp_id == 1'(w)))
+          else $error("%m: walker %0d sent a second ptw request", w);
+          ptw_out[w] <= 1'b1;
+        end else if (ptw_resp_valid && (ptw_resp_id == 1'(w))) begin
+          ptw_out[w] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // a tlb gets one answer for each request taken, none once a flush dropped it
+  logic [1:0] tlb_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tlb_out <= '0;
+    end else begin
+      for (int t = 0; t < 2; t++) begin
+        if (tlb_resp_valid[t]) begin
+          assert (tlb_out[t])
+          else $error("%m: tlb %0d answered with no request out", t);
+        end
+        if (flush || tlb_resp_valid[t]) begin
+          tlb_out[t] <= 1'b0;
+        end
+        if (tlb_req_valid[t] && tlb_req_ready[t]) begin
+          assert (!tlb_out[t] || tlb_resp_valid[t])
+          else $error("%m: tlb %0d had a second request taken", t);
+          tlb_out[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> tlb_resp_valid == '0 &&
+      tlb_req_ready == '0)
+  else $error("%m: answer or request taken in a flush cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush_all && flush_vpn_valid))
+  else $error("%m: both flush kinds at once");
+
+  // sfence: done follows the request and a flush
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sfence_request
+  ) |-> ##[1:4] flush ##[1:4] sfence_done)
+  else $error("%m: sfence not flushed and done in time");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfence_done |-> sfence_request)
+  else $error("%m: sfence done without a request");
+
+endmodule

@@ -1,0 +1,77 @@
+module dgf_tlb_chk
+  import dgf_pkg::*;
+#(
+    parameter int unsigned PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PORTS-1:0] lookup_valid,
+    input logic [PORTS-1:0] hit,
+    input logic [PORTS-1:0] page_fault,
+    input logic [PORTS-1:0] access_fault,
+    input logic [PORTS-1:0] dirty_needed,
+
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic    [VPN_W-1:0] req_vpn,
+    input access_e             req_access,
+    input logic                req_dirty,
+    input priv_e               req_priv,
+    input logic                resp_valid,
+    input logic                flush_all,
+    input logic                flush_vpn_valid
+);
+
+  logic flush;
+  assign flush = flush_all || flush_vpn_valid;
+
+  // lookup results
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] |-> !$isunknown(
+        {hit[p], page_fault[p], access_fault[p], dirty_needed[p]}
+    ))
+    else $error("%m: unknown lookup result on port %0d", p);
+
+    // d is set before the pmp check, as the walk does, so dirty_needed may come with an
+    // access fault
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] && hit[p] &&
+        page_fault[p] |-> !access_fault[p] && !dirty_needed[p])
+    else $error("%m: page fault with another outcome on port %0d", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] && !hit[p] |->
+        !page_fault[p] && !access_fault[p] && !dirty_needed[p])
+    else $error("%m: a miss reports a fault on port %0d", p);
+  end
+
+  // a miss request holds still until taken, unless a flush drops it
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready && !flush |=>
+      req_valid && $stable(
+      {req_vpn, req_access, req_dirty, req_priv}
+  ))
+  else $error("%m: miss request changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_dirty |->
+      req_access == ACCESS_STORE)
+  else $error("%m: dirty request for a load or fetch");
+
+  // one request out at a time
+  logic out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      out <= 1'b1;
+    end else if (resp_valid) begin
+      out <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out |-> !req_valid)
+  else $error("%m: second miss request while one is out");
+
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> out && !flush)
+  else $error("%m: answer with no request out, or in a flush cycle");
+
+endmodule

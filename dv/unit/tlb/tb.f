@@ -1,0 +1,4 @@
+-f rtl/dgf_tlb.f
+dv/checkers/dgf_tlb_chk.sv
+dv/checkers/dgf_tlb_bind.sv
+dv/unit/tlb/tb_tlb.sv

@@ -1,0 +1,3 @@
+rtl/pkg/dgf_pkg.sv
+rtl/if/dgf_tlb_if.sv
+rtl/mmu/dgf_tlb.sv
