@@ -1,0 +1,291 @@
+module dgf_fpu_fma
+  import dgf_pkg::*;
+  import dgf_fpu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           in_valid,
+    input fpu_tag_t       in_tag,
+    input fp_op_e         in_op,
+    input fp_fmt_e        in_fmt,
+    input logic     [2:0] in_rm,
+    input xlen_t          in_a,
+    input xlen_t          in_b,
+    input xlen_t          in_c,
+
+    input logic   flush_valid,
+    input logic   branch_valid,
+    input logic   branch_mispredict,
+    input brtag_t branch_tag,
+
+    output logic           out_valid,
+    output fpu_tag_t       out_tag,
+    output xlen_t          out_data,
+    output logic     [4:0] out_flags
+);
+
+  // the addend starts above the product and shifts right: its msb sits at
+  // bit 163, the product fills bits 107:2 of the sum
+  localparam int SumW = 165;
+  localparam int AddendLsb = 111;
+  localparam int ShiftMax = 170;
+  localparam int Chunk = 9;
+  localparam int Chunks = 6;
+
+  fpu_kill_t kill;
+
+  assign kill = '{
+          flush: flush_valid,
+          branch: branch_valid,
+          mispredict: branch_mispredict,
+          tag: branch_tag
+      };
+
+  typedef struct packed {
+    fp_fmt_e    fmt;
+    logic [2:0] rm;
+    logic       sign_product;
+    logic       sign_addend;
+    fp_exp_t    exp_top;
+    logic       special;
+    xlen_t      special_value;
+    logic       invalid;
+  } common_t;
+
+  // stage 1: unpack, specials, partial products, alignment amount
+  logic s1_valid;
+  fpu_tag_t s1_tag;
+  common_t s1;
+  logic [Chunks-1:0][MANT_W+Chunk-1:0] s1_partial;
+  logic [MANT_W-1:0] s1_addend;
+  logic [7:0] s1_shift;
+
+  always_comb begin
+    fp_value_t a;
+    fp_value_t b;
+    // a zero addend needs no flag of its own, its significand is zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    fp_value_t c;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic multiply_only;
+    logic negate_product;
+    logic negate_addend;
+    logic nan_in;
+    logic snan_in;
+    logic product_inf;
+    logic inf_times_zero;
+    logic inf_minus_inf;
+    logic product_zero;
+    fp_exp_t exp_product;
+    fp_exp_t shift;
+    common_t d;
+
+    a = unpack(in_a, in_fmt);
+    b = unpack(in_b, in_fmt);
+    c = unpack(in_c, in_fmt);
+    multiply_only = in_op == FP_MUL;
+    negate_product = in_op == FP_NMSUB || in_op == FP_NMADD;
+    negate_addend = in_op == FP_MSUB || in_op == FP_NMADD;
+    if (multiply_only) begin
+      c = '0;
+      c.zero = 1'b1;
+      c.exp = emin(in_fmt);
+    end
+
+    d.fmt = in_fmt;
+    d.rm = in_rm;
+    d.sign_product = a.sign ^ b.sign ^ negate_product;
+    // a plain multiply adds a zero of the product's own sign
+    d.sign_addend = multiply_only ? d.sign_product : (c.sign ^ negate_addend);
+
+    // specials
+    nan_in = a.nan || b.nan || c.nan;
+    snan_in = a.snan || b.snan || c.snan;
+    inf_times_zero = (a.infinite && b.zero) || (a.zero && b.infinite);
+    product_inf = (a.infinite || b.infinite) && !a.nan && !b.nan && !inf_times_zero;
+    inf_minus_inf = product_inf && c.infinite && (d.sign_product != d.sign_addend);
+    d.invalid = snan_in || inf_times_zero || inf_minus_inf;
+    d.special = nan_in || inf_times_zero || product_inf || c.infinite;
+    if (nan_in || d.invalid) d.special_value = canonical_nan(in_fmt);
+    else if (product_inf) d.special_value = infinity(in_fmt, d.sign_product);
+    else d.special_value = infinity(in_fmt, d.sign_addend);
+
+    // alignment; a zero product or a dominant addend pins the addend at the top
+    product_zero = a.zero || b.zero;
+    exp_product = a.exp + b.exp;
+    shift = exp_product + fp_exp_t'(57) - c.exp;
+    if (product_zero || shift < 0) begin
+      s1_shift  = '0;
+      d.exp_top = c.exp;
+    end else begin
+      s1_shift  = (shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(shift);
+      d.exp_top = exp_product + fp_exp_t'(57);
+    end
+    s1 = d;
+
+    s1_addend = c.mant;
+    for (int k = 0; k < Chunks; k++) begin
+      logic [Chunk-1:0] slice;
+      slice = (k == Chunks - 1) ? Chunk'(b.mant[MANT_W-1:(Chunks-1)*Chunk]) : b.mant[k*Chunk+:Chunk];
+      s1_partial[k] = (MANT_W + Chunk)'(a.mant) * (MANT_W + Chunk)'(slice);
+    end
+    s1_valid = in_valid && !tag_killed(in_tag, kill);
+  end
+
+  // stage 2: product sum and addend alignment
+  logic s2_valid_q;
+  fpu_tag_t s2_tag_q;
+  common_t s2_q;
+  logic [Chunks-1:0][MANT_W+Chunk-1:0] s2_partial_q;
+  logic [MANT_W-1:0] s2_addend_q;
+  logic [7:0] s2_shift_q;
+
+  assign s1_tag = tag_cleared(in_tag, kill);
+
+  logic [2*MANT_W-1:0] s2_product;
+  logic [SumW-2:0] s2_aligned;
+  logic s2_sticky;
+
+  always_comb begin
+    logic [SumW-2+ShiftMax:0] wide;
+    s2_product = '0;
+    for (int k = 0; k < Chunks; k++) begin
+      s2_product = s2_product + ((2 * MANT_W)'(s2_partial_q[k]) << (k * Chunk));
+    end
+    wide = {s2_addend_q, (AddendLsb + ShiftMax)'(0)} >> s2_shift_q;
+    s2_aligned = wide[SumW-2+ShiftMax:ShiftMax];
+    s2_sticky = |wide[ShiftMax-1:0];
+  end
+
+  // stage 3: add or subtract
+  logic s3_valid_q;
+  fpu_tag_t s3_tag_q;
+  common_t s3_q;
+  logic [2*MANT_W-1:0] s3_product_q;
+  logic [SumW-2:0] s3_aligned_q;
+  logic s3_sticky_q;
+
+  logic [SumW-1:0] s3_sum;
+  logic s3_sign;
+  logic s3_zero;
+
+  always_comb begin
+    logic [SumW-1:0] product;
+    logic [SumW-1:0] addend;
+    logic [  SumW:0] difference;
+    product = {57'd0, s3_product_q, 2'b00};
+    addend = {1'b0, s3_aligned_q};
+    difference = {1'b0, addend} - {1'b0, product};
+    if (s3_q.sign_product == s3_q.sign_addend) begin
+      s3_sum  = addend + product;
+      s3_sign = s3_q.sign_addend;
+    end else if (!difference[SumW]) begin
+      s3_sum  = difference[SumW-1:0];
+      s3_sign = s3_q.sign_addend;
+    end else begin
+      // addend bits lost below the window make the true difference smaller
+      s3_sum  = product - addend - SumW'(s3_sticky_q);
+      s3_sign = s3_q.sign_product;
+    end
+    s3_zero = (s3_sum == '0) && !s3_sticky_q;
+    if (s3_zero) begin
+      s3_sign = (s3_q.sign_product == s3_q.sign_addend) ? s3_q.sign_addend : (s3_q.rm == RM_RDN);
+    end
+  end
+
+  // stage 4: normalize, stopping at the smallest exponent
+  logic s4_valid_q;
+  fpu_tag_t s4_tag_q;
+  // the operand signs are spent once the sum has its own
+  /* verilator lint_off UNUSEDSIGNAL */
+  common_t s4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SumW-1:0] s4_sum_q;
+  logic s4_sign_q;
+  logic s4_sticky_q;
+
+  fp_round_t s4_round;
+
+  always_comb begin
+    logic [7:0] leading;
+    fp_exp_t limit;
+    logic [7:0] shift;
+    logic [SumW-1:0] shifted;
+    leading = 8'(SumW);
+    for (int i = 0; i < SumW; i++) begin
+      if (s4_sum_q[i]) leading = 8'(SumW - 1 - i);
+    end
+    limit = s4_q.exp_top + fp_exp_t'(1) - emin(s4_q.fmt);
+    shift = (fp_exp_t'({6'd0, leading}) > limit) ? 8'(limit) : leading;
+    shifted = s4_sum_q << shift;
+    s4_round.sign = s4_sign_q;
+    s4_round.exp = s4_q.exp_top + fp_exp_t'(1) - fp_exp_t'({6'd0, shift});
+    s4_round.mant = shifted[SumW-1-:64];
+    s4_round.sticky = |shifted[SumW-65:0] || s4_sticky_q;
+    s4_round.fmt = s4_q.fmt;
+    s4_round.rm = s4_q.rm;
+    s4_round.special = s4_q.special;
+    s4_round.special_value = s4_q.special_value;
+    s4_round.flags = {s4_q.invalid, 4'b0};
+  end
+
+  // stage 5: round
+  logic s5_valid_q;
+  fpu_tag_t s5_tag_q;
+  fp_round_t s5_q;
+  xlen_t s5_result;
+  logic [4:0] s5_flags;
+
+  dgf_fpu_round u_round (
+      .in    (s5_q),
+      .result(s5_result),
+      .flags (s5_flags)
+  );
+
+  // valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+      s5_valid_q <= 1'b0;
+      out_valid  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid;
+      s3_valid_q <= s2_valid_q && !tag_killed(s2_tag_q, kill);
+      s4_valid_q <= s3_valid_q && !tag_killed(s3_tag_q, kill);
+      s5_valid_q <= s4_valid_q && !tag_killed(s4_tag_q, kill);
+      out_valid  <= s5_valid_q && !tag_killed(s5_tag_q, kill);
+    end
+  end
+
+  // data
+  always_ff @(posedge clk) begin
+    s2_tag_q     <= s1_tag;
+    s2_q         <= s1;
+    s2_partial_q <= s1_partial;
+    s2_addend_q  <= s1_addend;
+    s2_shift_q   <= s1_shift;
+
+    s3_tag_q     <= tag_cleared(s2_tag_q, kill);
+    s3_q         <= s2_q;
+    s3_product_q <= s2_product;
+    s3_aligned_q <= s2_aligned;
+    s3_sticky_q  <= s2_sticky;
+
+    s4_tag_q     <= tag_cleared(s3_tag_q, kill);
+    s4_q         <= s3_q;
+    s4_sum_q     <= s3_sum;
+    s4_sign_q    <= s3_sign;
+    s4_sticky_q  <= s3_sticky_q;
+
+    s5_tag_q     <= tag_cleared(s4_tag_q, kill);
+    s5_q         <= s4_round;
+
+    out_tag      <= tag_cleared(s5_tag_q, kill);
+    out_data     <= s5_result;
+    out_flags    <= s5_flags;
+  end
+
+endmodule

@@ -1,0 +1,583 @@
+module dgf_fpu_fp1
+  import dgf_pkg::*;
+  import dgf_fpu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic           ex_valid,
+    input fpu_tag_t       ex_tag,
+    input fu_e            ex_fu,
+    input fp_op_e         ex_op,
+    input fp_fmt_e        ex_fmt,
+    input logic     [2:0] ex_rm,
+    input logic     [2:0] ex_imm,
+    input xlen_t          ex_a,
+    input xlen_t          ex_b,
+
+    input logic           i2f_valid,
+    input fpu_tag_t       i2f_tag,
+    input fp_op_e         i2f_op,
+    input fp_fmt_e        i2f_fmt,
+    input logic     [2:0] i2f_rm,
+    input cvt_int_e       i2f_type,
+    input xlen_t          i2f_x,
+
+    input logic   flush_valid,
+    input logic   branch_valid,
+    input logic   branch_mispredict,
+    input brtag_t branch_tag,
+
+    output logic  div_busy,
+    output logic  div_request,
+    output preg_t div_request_pdst,
+    input  logic  div_grant,
+
+    output logic           fp_valid,
+    output fpu_tag_t       fp_tag,
+    output xlen_t          fp_data,
+    output logic     [4:0] fp_flags,
+
+    output logic           int_valid,
+    output fpu_tag_t       int_tag,
+    output xlen_t          int_data,
+    output logic     [4:0] int_flags
+);
+
+  fpu_kill_t kill;
+
+  assign kill = '{
+          flush: flush_valid,
+          branch: branch_valid,
+          mispredict: branch_mispredict,
+          tag: branch_tag
+      };
+
+  logic ex_live;
+  fp_value_t a;
+  fp_value_t b;
+  fpu_tag_t ex_tag_next;
+
+  assign ex_live = ex_valid && !tag_killed(ex_tag, kill);
+  assign ex_tag_next = tag_cleared(ex_tag, kill);
+  fp_fmt_e source_fmt;
+
+  // a conversion between formats reads its source format from the immediate
+  always_comb begin
+    source_fmt = ex_fmt;
+    if (ex_fu == FU_FCVT && ex_op == FP_CVT_F_F) source_fmt = ex_imm[2] ? FMT_D : FMT_S;
+  end
+
+  assign a = unpack(ex_a, source_fmt);
+  assign b = unpack(ex_b, ex_fmt);
+
+  // misc: sign injection, min and max, compares, classify, moves
+
+  typedef struct packed {
+    logic       int_dest;
+    xlen_t      data;
+    logic [4:0] flags;
+  } misc_t;
+
+  misc_t misc;
+
+  always_comb begin
+    logic [62:0] magnitude_a;
+    logic [31:0] single_a;
+    logic [31:0] single_b;
+    logic [62:0] magnitude_b;
+    logic both_zero;
+    logic less;
+    logic equal;
+    logic any_snan;
+    logic sign;
+    xlen_t boxed_a;
+    xlen_t boxed_b;
+    sign = a.sign;
+    if (ex_fmt == FMT_D) begin
+      magnitude_a = ex_a[62:0];
+      magnitude_b = ex_b[62:0];
+      boxed_a = ex_a;
+      boxed_b = ex_b;
+      single_a = '0;
+      single_b = '0;
+    end else begin
+      single_a = unbox(ex_a);
+      single_b = unbox(ex_b);
+      magnitude_a = {32'd0, single_a[30:0]};
+      magnitude_b = {32'd0, single_b[30:0]};
+      boxed_a = {32'hffff_ffff, single_a};
+      boxed_b = {32'hffff_ffff, single_b};
+    end
+    both_zero = a.zero && b.zero;
+    if (a.sign != b.sign) less = a.sign;
+    else if (a.sign) less = magnitude_a > magnitude_b;
+    else less = magnitude_a < magnitude_b;
+    equal = both_zero || (a.sign == b.sign && magnitude_a == magnitude_b);
+    any_snan = a.snan || b.snan;
+
+    misc = '0;
+    case (ex_op)
+      FP_SGNJ, FP_SGNJN, FP_SGNJX: begin
+        if (ex_op == FP_SGNJ) sign = b.sign;
+        else if (ex_op == FP_SGNJN) sign = !b.sign;
+        else sign = a.sign ^ b.sign;
+        misc.data = boxed_a;
+        if (ex_fmt == FMT_D) misc.data[63] = sign;
+        else misc.data[31] = sign;
+      end
+      FP_MIN, FP_MAX: begin
+        misc.flags[FLAG_NV] = any_snan;
+        if (a.nan && b.nan) misc.data = canonical_nan(ex_fmt);
+        else if (a.nan) misc.data = boxed_b;
+        else if (b.nan) misc.data = boxed_a;
+        else if ((ex_op == FP_MIN) == less) misc.data = boxed_a;
+        else misc.data = boxed_b;
+      end
+      FP_EQ: begin
+        misc.int_dest = 1'b1;
+        misc.flags[FLAG_NV] = any_snan;
+        misc.data = xlen_t'(!a.nan && !b.nan && equal);
+      end
+      FP_LT, FP_LE: begin
+        misc.int_dest = 1'b1;
+        misc.flags[FLAG_NV] = a.nan || b.nan;
+        misc.data = xlen_t'(!a.nan && !b.nan && ((less && !both_zero) || (ex_op == FP_LE && equal)));
+      end
+      FP_CLASS: begin
+        misc.int_dest = 1'b1;
+        misc.data = xlen_t'(classify(a));
+      end
+      default: begin
+        misc.int_dest = 1'b1;
+        misc.data = (ex_fmt == FMT_D) ? ex_a : {{32{ex_a[31]}}, ex_a[31:0]};
+      end
+    endcase
+  end
+
+  // add, stage 1: order by exponent and align the smaller operand
+
+  typedef struct packed {
+    logic        sign_greater;
+    logic        sign_lesser;
+    fp_exp_t     exp_greater;
+    logic [55:0] greater;
+    logic [55:0] lesser;
+    fp_fmt_e     fmt;
+    logic [2:0]  rm;
+    logic        special;
+    xlen_t       special_value;
+    logic        invalid;
+  } add_t;
+
+  add_t add;
+
+  always_comb begin
+    // the class flags were used above; only sign, exponent and significand move on
+    /* verilator lint_off UNUSEDSIGNAL */
+    fp_value_t x;
+    fp_value_t y;
+    /* verilator lint_on UNUSEDSIGNAL */
+    fp_value_t bn;
+    fp_exp_t distance;
+    logic [55:0] aligned;
+    logic [55:0] lost;
+    bn = b;
+    bn.sign = b.sign ^ (ex_op == FP_SUB);
+    if (a.exp >= bn.exp) begin
+      x = a;
+      y = bn;
+    end else begin
+      x = bn;
+      y = a;
+    end
+    distance = x.exp - y.exp;
+    if (distance > fp_exp_t'(56)) distance = fp_exp_t'(56);
+    aligned = {y.mant, 3'b0} >> distance;
+    lost = {y.mant, 3'b0} << (7'd56 - 7'(distance));
+    add.sign_greater = x.sign;
+    add.sign_lesser = y.sign;
+    add.exp_greater = x.exp;
+    add.greater = {x.mant, 3'b0};
+    add.lesser = {aligned[55:1], aligned[0] || (distance != 0 && lost != '0)};
+    add.fmt = ex_fmt;
+    add.rm = ex_rm;
+    add.invalid = a.snan || bn.snan || (a.infinite && bn.infinite && a.sign != bn.sign);
+    add.special = a.nan || bn.nan || a.infinite || bn.infinite;
+    if (a.nan || bn.nan || add.invalid) add.special_value = canonical_nan(ex_fmt);
+    else if (a.infinite) add.special_value = infinity(ex_fmt, a.sign);
+    else add.special_value = infinity(ex_fmt, bn.sign);
+  end
+
+  // conversions from fp, stage 1
+
+  typedef struct packed {
+    logic       to_int;
+    fp_fmt_e    fmt;
+    logic [2:0] rm;
+    cvt_int_e   kind;
+    fp_value_t  value;
+    logic [6:0] right;
+    logic       overflow;
+  } cvt_t;
+
+  cvt_t cvt;
+
+  always_comb begin
+    fp_exp_t right;
+    cvt.to_int = ex_op == FP_CVT_I_F;
+    cvt.fmt = ex_fmt;
+    cvt.rm = ex_rm;
+    cvt.kind = cvt_int_e'(ex_imm[1:0]);
+    cvt.value = a;
+    right = fp_exp_t'(63) - a.exp;
+    cvt.overflow = right < 0;
+    cvt.right = (right < 0) ? 7'd0 : ((right > fp_exp_t'(65)) ? 7'd65 : 7'(right));
+  end
+
+  // integer to fp, stage 1
+
+  typedef struct packed {
+    logic       move;
+    xlen_t      moved;
+    logic       sign;
+    xlen_t      magnitude;
+    fp_fmt_e    fmt;
+    logic [2:0] rm;
+  } i2f_t;
+
+  i2f_t i2f;
+
+  always_comb begin
+    xlen_t value;
+    logic  signed_kind;
+    case (i2f_type)
+      CVT_W:   value = {{32{i2f_x[31]}}, i2f_x[31:0]};
+      CVT_WU:  value = {32'd0, i2f_x[31:0]};
+      default: value = i2f_x;
+    endcase
+    signed_kind = i2f_type == CVT_W || i2f_type == CVT_L;
+    i2f.move = i2f_op == FP_MV_F_X;
+    i2f.moved = (i2f_fmt == FMT_D) ? i2f_x : {32'hffff_ffff, i2f_x[31:0]};
+    i2f.sign = signed_kind && value[63];
+    i2f.magnitude = i2f.sign ? -value : value;
+    i2f.fmt = i2f_fmt;
+    i2f.rm = i2f_rm;
+  end
+
+  // stage 1 registers
+  logic misc_valid_q;
+  logic add_valid_q;
+  logic cvt_valid_q;
+  logic i2f_valid_q;
+  fpu_tag_t misc_tag_q;
+  fpu_tag_t add_tag_q;
+  fpu_tag_t cvt_tag_q;
+  fpu_tag_t i2f_tag_q;
+  misc_t misc_q;
+  add_t add_q;
+  cvt_t cvt_q;
+  i2f_t i2f_q;
+
+  // add, stage 2: add, normalize
+  fp_round_t add_round;
+
+  always_comb begin
+    logic [56:0] sum;
+    logic [56:0] difference;
+    logic sign;
+    logic [6:0] leading;
+    fp_exp_t limit;
+    logic [6:0] shift;
+    logic [56:0] shifted;
+    difference = {1'b0, add_q.greater} - {1'b0, add_q.lesser};
+    sign = add_q.sign_greater;
+    if (add_q.sign_greater == add_q.sign_lesser) begin
+      sum = {1'b0, add_q.greater} + {1'b0, add_q.lesser};
+    end else if (difference[56]) begin
+      sum  = {1'b0, add_q.lesser} - {1'b0, add_q.greater};
+      sign = add_q.sign_lesser;
+    end else begin
+      sum = difference;
+    end
+    if (sum == '0)
+      sign = (add_q.sign_greater == add_q.sign_lesser) ? add_q.sign_greater : (add_q.rm == RM_RDN);
+    leading = lzc64({sum, 7'd0});
+    limit = add_q.exp_greater + fp_exp_t'(1) - emin(add_q.fmt);
+    shift = (fp_exp_t'({7'd0, leading}) > limit) ? 7'(limit) : leading;
+    shifted = sum << shift;
+    add_round = '0;
+    add_round.sign = sign;
+    add_round.exp = add_q.exp_greater + fp_exp_t'(1) - fp_exp_t'({7'd0, shift});
+    add_round.mant = {shifted, 7'd0};
+    add_round.fmt = add_q.fmt;
+    add_round.rm = add_q.rm;
+    add_round.special = add_q.special;
+    add_round.special_value = add_q.special_value;
+    add_round.flags = {add_q.invalid, 4'b0};
+  end
+
+  // fp to fp, stage 2: fit into the destination format
+  fp_round_t f2f_round;
+
+  always_comb begin
+    fp_value_t v;
+    logic [63:0] mant;
+    logic [6:0] leading;
+    fp_exp_t low;
+    fp_exp_t room;
+    logic [6:0] shift;
+    logic [127:0] wide;
+    v = cvt_q.value;
+    mant = {v.mant, 11'd0};
+    leading = lzc64(mant);
+    low = emin(cvt_q.fmt);
+    room = v.exp - low;
+    f2f_round = '0;
+    shift = '0;
+    wide = '0;
+    f2f_round.sign = v.sign;
+    f2f_round.fmt = cvt_q.fmt;
+    f2f_round.rm = cvt_q.rm;
+    if (room >= 0) begin
+      shift = (fp_exp_t'({7'd0, leading}) > room) ? 7'(room) : leading;
+      f2f_round.mant = mant << shift;
+      f2f_round.exp = v.exp - fp_exp_t'({7'd0, shift});
+    end else begin
+      wide = {mant, 64'd0} >> ((room < fp_exp_t'(-65)) ? 7'd65 : 7'(-room));
+      f2f_round.mant = wide[127:64];
+      f2f_round.sticky = wide[63:0] != '0;
+      f2f_round.exp = low;
+    end
+    if (v.nan) begin
+      f2f_round = special_result(canonical_nan(cvt_q.fmt), {v.snan, 4'b0});
+    end else if (v.infinite) begin
+      f2f_round = special_result(infinity(cvt_q.fmt, v.sign), '0);
+    end else if (v.zero) begin
+      f2f_round = special_result(signed_zero(cvt_q.fmt, v.sign), '0);
+    end
+  end
+
+  // fp to integer, stage 2: shift to the binary point and decide the rounding
+
+  typedef struct packed {
+    xlen_t    integer_part;
+    logic     up;
+    logic     inexact;
+    logic     sign;
+    logic     overflow;
+    logic     nan;
+    cvt_int_e kind;
+  } f2i_t;
+
+  f2i_t f2i;
+
+  always_comb begin
+    logic [127:0] wide;
+    wide = {cvt_q.value.mant, 11'd0, 64'd0} >> cvt_q.right;
+    f2i.integer_part = wide[127:64];
+    f2i.inexact = wide[63:0] != '0;
+    f2i.up = round_up(cvt_q.rm, cvt_q.value.sign, wide[64], wide[63], wide[62:0] != '0);
+    f2i.sign = cvt_q.value.sign && !cvt_q.value.nan;
+    f2i.overflow = cvt_q.overflow;
+    f2i.nan = cvt_q.value.nan;
+    f2i.kind = cvt_q.kind;
+  end
+
+  // integer to fp, stage 2: normalize
+  fp_round_t i2f_round;
+
+  always_comb begin
+    logic [6:0] leading;
+    leading = lzc64(i2f_q.magnitude);
+    i2f_round = '0;
+    i2f_round.sign = i2f_q.sign;
+    i2f_round.exp = fp_exp_t'(63) - fp_exp_t'({7'd0, leading});
+    i2f_round.mant = i2f_q.magnitude << leading;
+    i2f_round.fmt = i2f_q.fmt;
+    i2f_round.rm = i2f_q.rm;
+    if (i2f_q.move) i2f_round = special_result(i2f_q.moved, '0);
+    else if (i2f_q.magnitude == '0) i2f_round = special_result(signed_zero(i2f_q.fmt, 1'b0), '0);
+  end
+
+  // divide and square root
+  logic div_present;
+  fpu_tag_t div_present_tag;
+  fp_round_t div_present_value;
+
+  dgf_fpu_div u_div (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (ex_live && ex_fu == FU_FDIV),
+      .start_tag        (ex_tag_next),
+      .start_sqrt       (ex_op == FP_SQRT),
+      .start_fmt        (ex_fmt),
+      .start_rm         (ex_rm),
+      .start_a          (a),
+      .start_b          (b),
+      .flush_valid      (flush_valid),
+      .branch_valid     (branch_valid),
+      .branch_mispredict(branch_mispredict),
+      .branch_tag       (branch_tag),
+      .busy             (div_busy),
+      .request          (div_request),
+      .request_pdst     (div_request_pdst),
+      .grant            (div_grant),
+      .present          (div_present),
+      .present_tag      (div_present_tag),
+      .present_value    (div_present_value)
+  );
+
+  // stage 2 registers: the shared rounding stage and fp to integer
+  logic rnd_valid_q;
+  fpu_tag_t rnd_tag_q;
+  fp_round_t rnd_q;
+  logic f2i_valid_q;
+  fpu_tag_t f2i_tag_q;
+  f2i_t f2i_q;
+
+  logic rnd_valid_d;
+  fpu_tag_t rnd_tag_d;
+  fp_round_t rnd_d;
+
+  // the issue reservations keep these sources apart; the order only
+  // settles the mux
+  always_comb begin
+    rnd_valid_d = 1'b1;
+    if (add_valid_q && !tag_killed(add_tag_q, kill)) begin
+      rnd_tag_d = tag_cleared(add_tag_q, kill);
+      rnd_d = add_round;
+    end else if (cvt_valid_q && !cvt_q.to_int && !tag_killed(cvt_tag_q, kill)) begin
+      rnd_tag_d = tag_cleared(cvt_tag_q, kill);
+      rnd_d = f2f_round;
+    end else if (i2f_valid_q && !tag_killed(i2f_tag_q, kill)) begin
+      rnd_tag_d = tag_cleared(i2f_tag_q, kill);
+      rnd_d = i2f_round;
+    end else begin
+      rnd_valid_d = div_present;
+      rnd_tag_d = div_present_tag;
+      rnd_d = div_present_value;
+    end
+  end
+
+  // stage 3: round, and finish integer results
+  xlen_t rnd_result;
+  logic [4:0] rnd_flags;
+
+  dgf_fpu_round u_round (
+      .in    (rnd_q),
+      .result(rnd_result),
+      .flags (rnd_flags)
+  );
+
+  xlen_t f2i_result;
+  logic [4:0] f2i_flags;
+
+  always_comb begin
+    logic [64:0] magnitude;
+    logic [63:0] negated;
+    logic fits;
+    xlen_t value;
+    xlen_t limit;
+    magnitude = {1'b0, f2i_q.integer_part} + 65'(f2i_q.up);
+    negated = ~f2i_q.integer_part + 64'(!f2i_q.up);
+    value = f2i_q.sign ? negated : magnitude[63:0];
+    case (f2i_q.kind)
+      CVT_W: begin
+        fits = f2i_q.sign ? (magnitude[64:31] == '0 || magnitude == 65'h0_8000_0000) :
+            (magnitude[64:31] == '0);
+        limit = f2i_q.sign ? 64'hffff_ffff_8000_0000 : 64'h0000_0000_7fff_ffff;
+        value = {{32{value[31]}}, value[31:0]};
+      end
+      CVT_WU: begin
+        fits  = f2i_q.sign ? (magnitude == '0) : (magnitude[64:32] == '0);
+        limit = f2i_q.sign ? 64'h0 : 64'hffff_ffff_ffff_ffff;
+        value = {{32{value[31]}}, value[31:0]};
+      end
+      CVT_L: begin
+        fits = f2i_q.sign ? (magnitude[64:63] == '0 || magnitude == {2'b01, 63'd0}) :
+            (magnitude[64:63] == '0);
+        limit = f2i_q.sign ? 64'h8000_0000_0000_0000 : 64'h7fff_ffff_ffff_ffff;
+      end
+      default: begin
+        fits  = f2i_q.sign ? (magnitude == '0) : !magnitude[64];
+        limit = f2i_q.sign ? 64'h0 : 64'hffff_ffff_ffff_ffff;
+      end
+    endcase
+    f2i_flags = '0;
+    if (f2i_q.nan || f2i_q.overflow || !fits) begin
+      f2i_result = limit;
+      f2i_flags[FLAG_NV] = 1'b1;
+    end else begin
+      f2i_result = value;
+      f2i_flags[FLAG_NX] = f2i_q.inexact;
+    end
+  end
+
+  // registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      misc_valid_q <= 1'b0;
+      add_valid_q  <= 1'b0;
+      cvt_valid_q  <= 1'b0;
+      i2f_valid_q  <= 1'b0;
+      rnd_valid_q  <= 1'b0;
+      f2i_valid_q  <= 1'b0;
+      fp_valid     <= 1'b0;
+      int_valid    <= 1'b0;
+    end else begin
+      misc_valid_q <= ex_live && ex_fu == FU_FMISC;
+      add_valid_q <= ex_live && ex_fu == FU_FADD;
+      cvt_valid_q <= ex_live && ex_fu == FU_FCVT;
+      i2f_valid_q <= i2f_valid && !tag_killed(i2f_tag, kill);
+      rnd_valid_q <= rnd_valid_d;
+      f2i_valid_q <= cvt_valid_q && cvt_q.to_int && !tag_killed(cvt_tag_q, kill);
+      fp_valid <= (rnd_valid_q && !tag_killed(
+          rnd_tag_q, kill
+      )) || (misc_valid_q && !misc_q.int_dest && !tag_killed(
+          misc_tag_q, kill
+      ));
+      int_valid <= (f2i_valid_q && !tag_killed(
+          f2i_tag_q, kill
+      )) || (misc_valid_q && misc_q.int_dest && !tag_killed(
+          misc_tag_q, kill
+      ));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    misc_tag_q <= ex_tag_next;
+    add_tag_q  <= ex_tag_next;
+    cvt_tag_q  <= ex_tag_next;
+    i2f_tag_q  <= tag_cleared(i2f_tag, kill);
+    misc_q     <= misc;
+    add_q      <= add;
+    cvt_q      <= cvt;
+    i2f_q      <= i2f;
+
+    rnd_tag_q  <= rnd_tag_d;
+    rnd_q      <= rnd_d;
+    f2i_tag_q  <= tag_cleared(cvt_tag_q, kill);
+    f2i_q      <= f2i;
+
+    if (rnd_valid_q) begin
+      fp_tag   <= tag_cleared(rnd_tag_q, kill);
+      fp_data  <= rnd_result;
+      fp_flags <= rnd_flags;
+    end else begin
+      fp_tag   <= tag_cleared(misc_tag_q, kill);
+      fp_data  <= misc_q.data;
+      fp_flags <= misc_q.flags;
+    end
+    if (f2i_valid_q) begin
+      int_tag   <= tag_cleared(f2i_tag_q, kill);
+      int_data  <= f2i_result;
+      int_flags <= f2i_flags;
+    end else begin
+      int_tag   <= tag_cleared(misc_tag_q, kill);
+      int_data  <= misc_q.data;
+      int_flags <= misc_q.flags;
+    end
+  end
+
+endmodule
