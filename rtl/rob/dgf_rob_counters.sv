@@ -1,0 +1,85 @@
+module dgf_rob_counters
+  import dgf_pkg::*;
+  import dgf_rob_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic  [       8:0] count_inhibit,
+    input xlen_t [NumHpm-1:0] hpm_event,
+
+    // instructions retired, fused pairs counting two
+    input logic [3:0] retired,
+
+    input logic mispredict,
+    dgf_event_if.rob events,
+
+    input logic         write_valid,
+    input logic  [11:0] write_addr,
+    input xlen_t        write_data,
+
+    output xlen_t              mcycle,
+    output xlen_t              minstret,
+    output xlen_t [NumHpm-1:0] hpm_counter
+);
+
+  // event numbers as mhpmevent selects them
+  localparam int NumEvents = 10;
+
+  logic [NumEvents-1:0] event_pulse;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_pulse <= '0;
+    end else begin
+      event_pulse[0] <= 1'b0;
+      event_pulse[1] <= mispredict;
+      event_pulse[2] <= events.icache_miss;
+      event_pulse[3] <= events.itlb_miss;
+      event_pulse[4] <= events.dcache_miss;
+      event_pulse[5] <= events.dtlb_miss;
+      event_pulse[6] <= events.l2_miss;
+      event_pulse[7] <= events.load_replay;
+      event_pulse[8] <= events.dispatch_stall;
+      event_pulse[9] <= events.fetch_stall;
+    end
+  end
+
+  logic [NumHpm-1:0] hpm_count;
+
+  always_comb begin
+    for (int i = 0; i < NumHpm; i++) begin
+      hpm_count[i] = 1'b0;
+      if (hpm_event[i] < XLEN'(NumEvents)) begin
+        hpm_count[i] = event_pulse[4'(hpm_event[i])];
+      end
+    end
+  end
+
+  logic write_counter;
+
+  assign write_counter = write_valid && (write_addr[11:5] == 7'b1011_000);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mcycle      <= '0;
+      minstret    <= '0;
+      hpm_counter <= '0;
+    end else begin
+      if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= write_data;
+      else if (!count_inhibit[0]) mcycle <= mcycle + 1'b1;
+
+      if (write_counter && (write_addr[4:0] == 5'd2)) minstret <= write_data;
+      else if (!count_inhibit[2]) minstret <= minstret + XLEN'(retired);
+
+      for (int i = 0; i < NumHpm; i++) begin
+        if (write_counter && (write_addr[4:0] == 5'(HpmFirst + i))) begin
+          hpm_counter[i] <= write_data;
+        end else if (!count_inhibit[HpmFirst+i] && hpm_count[i]) begin
+          hpm_counter[i] <= hpm_counter[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
