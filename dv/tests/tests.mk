@@ -29,6 +29,9 @@ RANDOM_TESTS := $(addprefix rand_,$(RAND_SEEDS)) $(addprefix randfp_,$(RAND_SEED
 # reason stands at the top of each test. They run only on the core testbench.
 TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
   wfi_wake amo_sc_irq_sweep lrsc_irq io_order
+# Spike has no bus errors, no mbuserr and no interrupt control register, and
+# may keep a reservation across a trap.
+TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
