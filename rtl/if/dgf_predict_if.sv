@@ -2,13 +2,15 @@
 interface dgf_predict_if;
   import dgf_pkg::*;
 
-  // prediction of a block, read by ftq index
+  // prediction of a block, read by ftq index in the cycle its packet leaves the icache;
+  // pred_offset is the last halfword of the predicted-taken instruction
   ftq_idx_t                                          read_ftq;
   logic                                              pred_taken;
   logic     [FETCH_OFFSET_W-1:1]                     pred_offset;
   vaddr_t                                            pred_target;
 
-  // branch records for conditional branches and jalr, in program order
+  // branch records for conditional branches and jalr, in program order, at most one a cycle;
+  // a record is made when valid and ready meet, and record_idx names it in that cycle
   logic     [  DECODE_WIDTH-1:0]                     record_valid;
   logic     [  DECODE_WIDTH-1:0]                     record_ready;
   logic     [  DECODE_WIDTH-1:0][     BRQ_IDX_W-1:0] record_idx;
@@ -25,8 +27,11 @@ interface dgf_predict_if;
   logic                                              redirect_call;
   logic                                              redirect_return;
   vaddr_t                                            redirect_link;
+  // set for a taken jump ending just before redirect_link; clear when the
+  // block's predicted exit was wrong and fetch resumes in order at redirect_pc
+  logic                                              redirect_taken;
 
-  // a block fully decoded leaves the ftq; has_branch trains the filter
+  // a block fully decoded leaves the ftq with every older one; has_branch trains the filter
   logic                                              release_valid;
   ftq_idx_t                                          release_ftq;
   logic                                              release_has_branch;
@@ -50,6 +55,7 @@ interface dgf_predict_if;
       input redirect_call,
       input redirect_return,
       input redirect_link,
+      input redirect_taken,
       input release_valid,
       input release_ftq,
       input release_has_branch
@@ -73,6 +79,7 @@ interface dgf_predict_if;
       output redirect_call,
       output redirect_return,
       output redirect_link,
+      output redirect_taken,
       output release_valid,
       output release_ftq,
       output release_has_branch

@@ -5,3 +5,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/dgf_pkg.sv"
 // a unit linted alone leaves the far end of each of its interfaces open; the core build checks them
 lint_off -rule UNDRIVEN -file "*rtl/if/*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*"
+// the fetch-block index carried by dgf_ftq_if is named like the unit port that holds the interface
+lint_off -rule VARHIDDEN -file "*rtl/if/dgf_ftq_if.sv"

@@ -1,0 +1,23 @@
+bind dgf_fetch dgf_fetch_chk u_fetch_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ftq_valid   (ftq.valid),
+    .ftq_ready   (ftq.ready),
+    .ftq_pc      (ftq.pc),
+    .ftq_index   (ftq.ftq),
+    .ftq_flush   (ftq.flush),
+    .record_valid(predict.record_valid),
+    .record_ready(predict.record_ready),
+    .records_full(records_full),
+    .ftq_used    (used),
+    .ftq_head    (head),
+    .ftq_send    (send),
+    .ftq_tail    (tail),
+    .p0_launch   (p0_launch),
+    .p0_gated    (p0_gated),
+    .btb_read    (btb_read),
+    .train_grant (train_grant),
+    .p2_taken    (p2_taken),
+    .any_redirect(any_redirect),
+    .space_ok    (space_ok)
+);

@@ -1,0 +1,77 @@
+module dgf_fetch_chk
+  import dgf_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        ftq_valid,
+    input logic                        ftq_ready,
+    input vaddr_t                      ftq_pc,
+    input ftq_idx_t                    ftq_index,
+    input logic                        ftq_flush,
+    input logic     [DECODE_WIDTH-1:0] record_valid,
+    input logic     [DECODE_WIDTH-1:0] record_ready,
+    input logic                        records_full,
+    input logic     [     FTQ_IDX_W:0] ftq_used,
+    input logic     [     FTQ_IDX_W:0] ftq_head,
+    input logic     [     FTQ_IDX_W:0] ftq_send,
+    input logic     [     FTQ_IDX_W:0] ftq_tail,
+    input logic                        p0_launch,
+    input logic                        p0_gated,
+    input logic                        btb_read,
+    input logic                        train_grant,
+    input logic                        p2_taken,
+    input logic                        any_redirect,
+    input logic                        space_ok
+);
+
+  // icache handshake
+  property p_ftq_held;
+    @(posedge clk) disable iff (!rst_n)
+        (ftq_valid && !ftq_ready && !ftq_flush) |=> ftq_flush || (ftq_valid && (ftq_pc == $past(
+        ftq_pc
+    )) && (ftq_index == $past(
+        ftq_index
+    )));
+  endproperty
+  a_ftq_held :
+  assert property (p_ftq_held)
+  else $error("fetch block changed while the icache held it");
+
+  a_flush_carries_block :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_flush |-> ftq_valid)
+  else $error("restart without its first block");
+
+  // queue bounds
+  a_ftq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ftq_used <= (FTQ_IDX_W + 1)'(FTQ_DEPTH))
+  else $error("fetch-target queue overflow");
+
+  // blocks are sent in order and only once they exist
+  a_send_in_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (FTQ_IDX_W + 1)'(ftq_send - ftq_head) <= (FTQ_IDX_W + 1)'(ftq_tail - ftq_head))
+  else $error("fetch-target queue send pointer outside the queue");
+
+  a_record_full :
+  assert property (@(posedge clk) disable iff (!rst_n) records_full |-> ((record_ready & record_valid) == '0))
+  else $error("branch record taken while the queue is full");
+
+  // a gated block reads no predictor array
+  a_gated_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) (p0_launch && p0_gated) |-> !btb_read)
+  else $error("predictor arrays read for a branch-free block");
+
+  // a taken prediction costs one bubble
+  a_taken_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (p2_taken && space_ok && !train_grant && !any_redirect) |-> p0_launch)
+  else $error("taken prediction did not restart p0 in the same cycle");
+
+  a_redirect_launches :
+  assert property (@(posedge clk) disable iff (!rst_n) any_redirect |-> p0_launch)
+  else $error("redirect did not start p0");
+
+  c_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) p0_launch && p0_gated);
+
+endmodule

@@ -1,0 +1,764 @@
+module dgf_fetch
+  import dgf_pkg::*;
+  import dgf_fetch_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                [PADDR_W-1:0] reset_vector,
+          dgf_ftq_if.fetch                   ftq,
+          dgf_predict_if.fetch               predict,
+          dgf_branch_if.sink                 branch,
+          dgf_commit_if.sink                 commit,
+          dgf_flush_if.sink                  flush,
+          dgf_fence_if.fetch                 fence,
+          dgf_event_if.fetch                 events
+);
+
+  localparam int FtqPointerWidth = FTQ_IDX_W + 1;
+  localparam int WaitLimit = 3;
+  localparam int PathBits = 5;
+
+  typedef logic [FtqPointerWidth-1:0] ftq_pointer_t;
+
+  // one fetch-target queue entry
+  typedef struct packed {
+    logic                 pc_invalid;
+    target_t              pc;
+    logic                 pred_valid;
+    logic                 pred_taken;
+    offset_t              pred_offset;
+    target_t              pred_target;
+    hist_t                hist;
+    logic [RAS_IDX_W-1:0] ras_pointer;
+    target_t              ras_top;
+  } ftq_entry_t;
+
+  // a branch candidate of the block in p1 and p2
+  typedef struct packed {
+    logic    valid;
+    offset_t offset;
+    kind_e   kind;
+    target_t target;
+  } candidate_t;
+
+  // restart
+  logic started;
+  logic out_of_reset;
+  logic walking;
+  logic [BIMODAL_SET_W-1:0] walk_index;
+  logic backend_redirect;
+  logic decode_redirect;
+  logic any_redirect;
+  vaddr_t redirect_pc;
+
+  // repair, partial reads of records and entries
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // back-end repair, one cycle after the redirect
+  logic repair_valid;
+  logic repair_taken;
+  // the path history takes only the low bits of a target
+  logic [PathBits-1:0] repair_target;
+  record_t repair_record;
+  hist_t repair_hist;
+
+  // decode repair
+  ftq_entry_t decode_entry;
+  ftq_idx_t meta_index;
+  ftq_entry_t meta_entry;
+  target_t decode_end;
+  hist_t decode_hist;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // history
+  hist_t hist_q;
+  hist_t hist_base;
+  hist_t p0_hist;
+
+  // p0
+  vaddr_t next_pc_q;
+  vaddr_t p0_pc;
+  logic p0_launch;
+  logic p0_wants;
+  logic p0_gated;
+  logic p0_use_history;
+  logic p0_prealloc;
+  lookup_t p0_lookup;
+  logic space_ok;
+
+  // p1
+  logic p1_valid;
+  vaddr_t p1_pc;
+  logic p1_gated;
+  logic p1_no_history;
+  logic p1_prealloc;
+  // p1 compares tags; the set fields were the array addresses
+  /* verilator lint_off UNUSEDSIGNAL */
+  lookup_t p1_lookup;
+  /* verilator lint_on UNUSEDSIGNAL */
+  candidate_t [BTB_SLOTS-1:0] p1_candidates;
+  logic [SLOTS-1:0] p1_direction;
+  logic p1_indirect_hit;
+  logic p1_hit;
+  offset_t p1_exit;
+  kind_e p1_kind;
+  target_t p1_target;
+
+  // branch-free filter
+  logic filter_hit;
+
+  // p2
+  logic p2_valid;
+  vaddr_t p2_pc;
+  logic p2_prealloc;
+  logic p2_hit;
+  target_t p2_btb_target;
+  logic p2_live;
+  logic p2_taken;
+  offset_t p2_exit;
+  kind_e p2_kind;
+  target_t p2_target;
+  vaddr_t p2_target_pc;
+
+  // arrays
+  logic btb_read;
+  logic tage_read;
+  logic indirect_read;
+  lookup_t read_lookup;
+  btb_way_t [BTB_WAYS-1:0] btb_ways;
+  bimodal_row_t bimodal_row;
+  tagged_row_t [TABLES-1:0] tagged_rows;
+  indirect_entry_t indirect_entry;
+  logic btb_write;
+  btb_way_t [BTB_WAYS-1:0] btb_write_ways;
+  logic bimodal_write;
+  bimodal_row_t bimodal_write_row;
+  logic [TABLES-1:0] tagged_write;
+  tagged_row_t [TABLES-1:0] tagged_write_row;
+  logic indirect_write;
+  indirect_entry_t indirect_write_entry;
+
+  // return stack
+  logic [RAS_IDX_W-1:0] ras_pointer;
+  target_t ras_top;
+  logic ras_push;
+  logic ras_pop;
+  logic ras_repair;
+  logic [RAS_IDX_W-1:0] ras_repair_pointer;
+  target_t ras_repair_top;
+  logic ras_repair_push;
+  logic ras_repair_pop;
+  target_t ras_repair_link;
+
+  // fetch-target queue
+  ftq_entry_t entries[FTQ_DEPTH];
+  ftq_pointer_t head;
+  ftq_pointer_t send;
+  ftq_pointer_t tail;
+  ftq_pointer_t used;
+  ftq_pointer_t redirect_slot;
+  // a released block trains the filter from its address and prediction alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  ftq_entry_t release_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // branch records
+  logic record_allocate;
+  record_t allocate_record;
+  logic records_full;
+  brq_idx_t allocate_index;
+  logic train_available;
+  logic train_read;
+  logic train_data_valid;
+  logic train_taken;
+  target_t train_target;
+  record_t read_record;
+
+  // training stage
+  logic fix_valid;
+  logic fix_load;
+  logic fix_remove;
+  logic fix_call;
+  target_t fix_end;
+  target_t fix_target;
+  logic a_issued;
+  logic t_valid;
+  logic t_writing;
+  logic t_free_next;
+  train_t t_item;
+  lookup_t t_lookup;
+  train_t w_item;
+  lookup_t w_lookup;
+  logic [1:0] t_wait;
+  logic train_grant;
+  logic [1:0] replace_way;
+  logic btb_write_raw;
+  logic bimodal_write_raw;
+  logic [TABLES-1:0] tagged_write_raw;
+  logic indirect_write_raw;
+
+  function automatic ftq_pointer_t pointer_of(ftq_idx_t index, ftq_pointer_t base);
+    return {(index >= base[FTQ_IDX_W-1:0]) ? base[FTQ_IDX_W] : ~base[FTQ_IDX_W], index};
+  endfunction
+
+  function automatic vaddr_t pc_of(target_t target);
+    vaddr_t pc;
+    pc.invalid = 1'b0;
+    pc.addr    = {target, 1'b0};
+    return pc;
+  endfunction
+
+  // redirect sources, oldest first
+  assign backend_redirect = flush.valid || (branch.valid && branch.mispredict) || !started;
+
+  assign decode_redirect  = predict.redirect_valid && !backend_redirect;
+  assign any_redirect     = backend_redirect || decode_redirect;
+
+  always_comb begin
+    if (!started) begin
+      redirect_pc.invalid = 1'b0;
+      redirect_pc.addr    = VADDR_W'(reset_vector);
+    end else if (flush.valid) begin
+      redirect_pc = flush.pc;
+    end else if (branch.valid && branch.mispredict) begin
+      redirect_pc = branch.redirect_pc;
+    end else begin
+      redirect_pc = predict.redirect_pc;
+    end
+  end
+
+  // predictor arrays are cleared by a walk after reset, then the reset vector is fetched
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking      <= 1'b1;
+      walk_index   <= '0;
+      out_of_reset <= 1'b0;
+      started      <= 1'b0;
+    end else begin
+      if (walking) begin
+        walk_index <= walk_index + 1'b1;
+        if (walk_index == '1) walking <= 1'b0;
+      end
+      out_of_reset <= !walking;
+      started      <= out_of_reset;
+    end
+  end
+
+  // repair state from the mispredicted branch's record
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_valid <= 1'b0;
+    end else begin
+      repair_valid <= started && !flush.valid && branch.valid && branch.mispredict &&
+          branch.record_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    repair_taken  <= branch.taken;
+    repair_target <= branch.target.addr[PathBits:1];
+  end
+
+  assign repair_record = read_record;
+  assign repair_hist = repair_taken ? push_history(
+      repair_record.hist, {repair_record.block, repair_record.offset}, TARGET_W'(repair_target)
+  ) : repair_record.hist;
+
+  // decode repair from the redirecting block's entry
+  assign decode_entry = meta_entry;
+  assign decode_end = predict.redirect_link.addr[VADDR_W-1:1] - 1'b1;
+  assign decode_hist = predict.redirect_taken ? push_history(
+      decode_entry.hist, decode_end, predict.redirect_pc.addr[VADDR_W-1:1]
+  ) : decode_entry.hist;
+
+  // history seen by p0
+  always_comb begin
+    if (decode_redirect) hist_base = decode_hist;
+    else if (repair_valid) hist_base = repair_hist;
+    else hist_base = hist_q;
+    if (p2_taken && !any_redirect) begin
+      p0_hist = push_history(hist_base, {p2_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p2_exit}, p2_target);
+    end else begin
+      p0_hist = hist_base;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else if (!backend_redirect) begin
+      hist_q <= p0_hist;
+    end
+  end
+
+  // p0: pick the next block
+  assign used = tail - head;
+  assign space_ok = (used + ftq_pointer_t'(p1_valid) + ftq_pointer_t'(p2_valid)) <
+      ftq_pointer_t'(FTQ_DEPTH);
+  assign p0_wants = any_redirect || space_ok;
+
+  always_comb begin
+    if (any_redirect) p0_pc = redirect_pc;
+    else if (p2_taken) p0_pc = p2_target_pc;
+    else p0_pc = next_pc_q;
+  end
+
+  assign p0_launch = p0_wants && !train_grant;
+  assign p0_prealloc = any_redirect;
+  assign p0_use_history = !backend_redirect;
+  // the filter is looked up with the next block in order, which sits in a register from the
+  // cycle before, so only the taken and redirect checks come late
+  assign p0_gated = filter_hit && !any_redirect && !p2_taken &&
+      (next_pc_q.addr[FETCH_OFFSET_W-1:0] == '0);
+  assign p0_lookup = lookup_of(p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p0_hist, p0_use_history);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_pc_q <= '0;
+    end else if (p0_launch) begin
+      next_pc_q.invalid <= p0_pc.invalid;
+      next_pc_q.addr    <= {p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W] + 1'b1, {FETCH_OFFSET_W{1'b0}}};
+    end else if (any_redirect || p2_taken) begin
+      next_pc_q <= p0_pc;
+    end
+  end
+
+  // array reads: a launched block that the filter does not gate, or a training read
+  assign read_lookup   = train_grant ? t_lookup : p0_lookup;
+  assign btb_read      = train_grant || (p0_launch && !p0_gated);
+  assign tage_read     = train_grant || (p0_launch && !p0_gated);
+  assign indirect_read = train_grant || (p0_launch && !p0_gated && p0_use_history);
+
+  dgf_fetch_arrays u_arrays (
+      .clk                 (clk),
+      .clear               (walking),
+      .clear_index         (walk_index),
+      .btb_read            (btb_read),
+      .tage_read           (tage_read),
+      .indirect_read       (indirect_read),
+      .read_lookup         (read_lookup),
+      .btb_ways            (btb_ways),
+      .bimodal_row         (bimodal_row),
+      .tagged_rows         (tagged_rows),
+      .indirect_entry      (indirect_entry),
+      .btb_write           (btb_write),
+      .btb_write_set       (w_lookup.btb_set),
+      .btb_write_ways      (btb_write_ways),
+      .bimodal_write       (bimodal_write),
+      .bimodal_write_set   (w_lookup.bimodal_set),
+      .bimodal_write_row   (bimodal_write_row),
+      .tagged_write        (tagged_write),
+      .tagged_write_set    (w_lookup.tagged_set),
+      .tagged_write_row    (tagged_write_row),
+      .indirect_write      (indirect_write),
+      .indirect_write_set  (w_lookup.indirect_set),
+      .indirect_write_entry(indirect_write_entry)
+  );
+
+  // p1
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else begin
+      p1_valid <= p0_launch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p0_launch) begin
+      p1_pc         <= p0_pc;
+      p1_gated      <= p0_gated;
+      p1_no_history <= !p0_use_history;
+      p1_prealloc   <= p0_prealloc;
+      p1_lookup     <= p0_lookup;
+    end
+  end
+
+  always_comb begin
+    btb_branch_t long_branch;
+    btb_short_t short_branch;
+    block_t block;
+    logic [TABLES-1:0] hit;
+    int provider;
+    block = p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
+
+    // btb hits
+    for (int w = 0; w < BTB_WAYS; w++) begin
+      long_branch = long_entry(btb_ways[w]);
+      p1_candidates[2*w] = '{
+          valid: long_branch.valid,
+          offset: long_branch.offset,
+          kind: long_branch.kind,
+          target: long_branch.target
+      };
+      short_branch = short_entry(btb_ways[w], 1);
+      p1_candidates[2*w+1] = '{
+          valid: short_branch.valid,
+          offset: short_branch.offset,
+          kind: short_branch.kind,
+          target: short_target(block, short_branch.offset, short_branch.delta)
+      };
+      if (!btb_ways[w].long_format) begin
+        short_branch = short_entry(btb_ways[w], 0);
+        p1_candidates[2*w] = '{
+            valid: short_branch.valid,
+            offset: short_branch.offset,
+            kind: short_branch.kind,
+            target: short_target(block, short_branch.offset, short_branch.delta)
+        };
+      end
+      if (p1_gated || (btb_ways[w].tag != p1_lookup.btb_tag)) begin
+        p1_candidates[2*w].valid   = 1'b0;
+        p1_candidates[2*w+1].valid = 1'b0;
+      end
+    end
+
+    // longest matching table provides the direction
+    provider = -1;
+    for (int t = 0; t < TABLES; t++) begin
+      hit[t] = !p1_no_history && (tagged_rows[t].tag == p1_lookup.tagged_tag[t]);
+      if (hit[t]) provider = t;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      p1_direction[s] = (provider >= 0) ? tagged_rows[provider[1:0]].counter[s][2] : bimodal_row[s][1];
+    end
+
+    p1_indirect_hit = !p1_no_history && !p1_gated && (indirect_entry.tag == p1_lookup.indirect_tag);
+  end
+
+  // first taken branch at or after the block start
+  always_comb begin
+    logic [SLOTS-1:0] taken_at;
+    int chosen;
+    taken_at = '0;
+    chosen   = 0;
+    for (int c = 0; c < BTB_SLOTS; c++) begin
+      if (p1_candidates[c].valid &&
+          (p1_candidates[c].offset >= p1_pc.addr[FETCH_OFFSET_W-1:1]) &&
+          ((p1_candidates[c].kind != KIND_COND) || p1_direction[p1_candidates[c].offset])) begin
+        taken_at[p1_candidates[c].offset] = 1'b1;
+      end
+    end
+    p1_exit = '0;
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (taken_at[s]) p1_exit = offset_t'(s);
+    end
+    for (int c = BTB_SLOTS - 1; c >= 0; c--) begin
+      if (p1_candidates[c].valid && (p1_candidates[c].offset == p1_exit)) chosen = c;
+    end
+    p1_hit    = (taken_at != '0);
+    p1_kind   = p1_candidates[chosen].kind;
+    p1_target = p1_candidates[chosen].target;
+    if (((p1_kind == KIND_INDIRECT) || (p1_kind == KIND_INDIRECT_CALL)) && p1_indirect_hit) begin
+      p1_target = indirect_entry.target;
+    end
+  end
+
+  // branch-free filter
+  dgf_fetch_filter u_filter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_block(next_pc_q.addr[VADDR_W-1:FETCH_OFFSET_W]),
+      .hit(filter_hit),
+      .insert      (predict.release_valid && !predict.release_has_branch &&
+                    (release_entry.pc[OFFSET_W-1:0] == '0) &&
+                    release_entry.pred_valid && !release_entry.pred_taken),
+      .remove(predict.release_valid && predict.release_has_branch),
+      .update_block(release_entry.pc[TARGET_W-1:OFFSET_W]),
+      .clear(fence.icache_invalidate_request)
+  );
+
+  assign release_entry = entries[predict.release_ftq];
+
+  // p2
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p2_valid <= 1'b0;
+    end else begin
+      p2_valid <= p1_valid && !any_redirect && !p2_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid) begin
+      p2_pc         <= p1_pc;
+      p2_prealloc   <= p1_prealloc;
+      p2_hit        <= p1_hit;
+      p2_exit       <= p1_exit;
+      p2_kind       <= p1_kind;
+      p2_btb_target <= p1_target;
+    end
+  end
+
+  // target of the exit
+  always_comb begin
+    p2_live = p2_valid && !any_redirect;
+    p2_taken = p2_live && p2_hit;
+    p2_target = (p2_kind == KIND_RETURN) ? ras_top : p2_btb_target;
+    p2_target_pc = pc_of(p2_target);
+  end
+
+  // return stack
+  assign ras_push = p2_taken && ((p2_kind == KIND_CALL) || (p2_kind == KIND_INDIRECT_CALL));
+  assign ras_pop  = p2_taken && (p2_kind == KIND_RETURN);
+
+  always_comb begin
+    ras_repair         = 1'b0;
+    ras_repair_pointer = repair_record.ras_pointer;
+    ras_repair_top     = repair_record.ras_top;
+    ras_repair_push    = 1'b0;
+    ras_repair_pop     = 1'b0;
+    ras_repair_link    = {repair_record.block, repair_record.offset} + 1'b1;
+    if (decode_redirect) begin
+      ras_repair         = 1'b1;
+      ras_repair_pointer = decode_entry.ras_pointer;
+      ras_repair_top     = decode_entry.ras_top;
+      ras_repair_push    = predict.redirect_taken && predict.redirect_call;
+      ras_repair_link    = predict.redirect_link.addr[VADDR_W-1:1];
+    end else if (repair_valid && !backend_redirect) begin
+      ras_repair      = 1'b1;
+      ras_repair_push = repair_record.call;
+      ras_repair_pop  = repair_record.ret;
+    end
+  end
+
+  dgf_fetch_ras u_ras (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (walking),
+      .clear_index   (walk_index[RAS_IDX_W-1:0]),
+      .push          (ras_push),
+      .pop           (ras_pop),
+      .push_target   ({p2_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p2_exit} + 1'b1),
+      .repair        (ras_repair),
+      .repair_pointer(ras_repair_pointer),
+      .repair_top    (ras_repair_top),
+      .repair_push   (ras_repair_push),
+      .repair_pop    (ras_repair_pop),
+      .repair_link   (ras_repair_link),
+      .pointer       (ras_pointer),
+      .top           (ras_top)
+  );
+
+  // fetch-target queue pointers
+  assign redirect_slot = backend_redirect ? tail : pointer_of(predict.redirect_ftq, head) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head <= '0;
+      send <= '0;
+      tail <= '0;
+    end else begin
+      if (backend_redirect) begin
+        head <= redirect_slot;
+      end else if (predict.release_valid) begin
+        head <= pointer_of(predict.release_ftq, head) + 1'b1;
+      end
+      if (any_redirect) begin
+        tail <= redirect_slot + 1'b1;
+        send <= (ftq.ready) ? redirect_slot + 1'b1 : redirect_slot;
+      end else begin
+        if (p2_live && !p2_prealloc) tail <= tail + 1'b1;
+        if (ftq.valid && ftq.ready) send <= send + 1'b1;
+      end
+    end
+  end
+
+  // entry writes: the redirect block at once, predictions from p2
+  always_ff @(posedge clk) begin
+    if (any_redirect) begin
+      entries[redirect_slot[FTQ_IDX_W-1:0]].pc_invalid <= redirect_pc.invalid;
+      entries[redirect_slot[FTQ_IDX_W-1:0]].pc         <= redirect_pc.addr[VADDR_W-1:1];
+      entries[redirect_slot[FTQ_IDX_W-1:0]].pred_valid <= 1'b0;
+    end else if (p2_live) begin
+      // a preallocated block is the newest entry
+      entries[p2_prealloc?tail[FTQ_IDX_W-1:0]-1'b1 : tail[FTQ_IDX_W-1:0]] <= '{
+          pc_invalid: p2_pc.invalid,
+          pc: p2_pc.addr[VADDR_W-1:1],
+          pred_valid: 1'b1,
+          pred_taken: p2_taken,
+          pred_offset: p2_exit,
+          pred_target: p2_target,
+          hist: hist_q,
+          ras_pointer: ras_pointer,
+          ras_top: ras_top
+      };
+    end
+  end
+
+  // toward the icache
+  // no block is offered in reset, the first cycle of which still sees the old queue
+  assign ftq.valid = rst_n && out_of_reset && (any_redirect || (send != tail));
+  always_comb begin
+    if (any_redirect) begin
+      ftq.pc = redirect_pc;
+    end else begin
+      ftq.pc.invalid = entries[send[FTQ_IDX_W-1:0]].pc_invalid;
+      ftq.pc.addr    = {entries[send[FTQ_IDX_W-1:0]].pc, 1'b0};
+    end
+  end
+  assign ftq.ftq   = any_redirect ? redirect_slot[FTQ_IDX_W-1:0] : send[FTQ_IDX_W-1:0];
+  assign ftq.flush = out_of_reset && any_redirect;
+
+  // prediction joins its packet in decode; the block sent at a redirect reaches decode while its
+  // prediction is still in p2, so that prediction bypasses the queue
+  always_comb begin
+    if (p2_live && p2_prealloc && (predict.read_ftq == tail[FTQ_IDX_W-1:0] - 1'b1)) begin
+      predict.pred_taken  = p2_taken;
+      predict.pred_offset = p2_exit;
+      predict.pred_target = p2_target_pc;
+    end else begin
+      predict.pred_taken  = entries[predict.read_ftq].pred_taken;
+      predict.pred_offset = entries[predict.read_ftq].pred_offset;
+      predict.pred_target = pc_of(entries[predict.read_ftq].pred_target);
+    end
+  end
+
+  // one read of the queue serves both a decode redirect and a branch record, which never meet
+  // in one cycle because a decode group that redirects carries no branch record
+  always_comb begin
+    meta_index = predict.redirect_ftq;
+    record_allocate = 1'b0;
+    allocate_record = '0;
+    for (int i = DECODE_WIDTH - 1; i >= 0; i--) begin
+      predict.record_ready[i] = !records_full && rst_n;
+      predict.record_idx[i]   = allocate_index;
+      if (predict.record_valid[i]) begin
+        allocate_record.offset = predict.record_offset[i];
+        allocate_record.jalr   = predict.record_jalr[i];
+        allocate_record.call   = predict.record_call[i];
+        allocate_record.ret    = predict.record_return[i];
+        record_allocate        = !records_full && !backend_redirect;
+        if (!predict.redirect_valid) meta_index = predict.record_ftq[i];
+      end
+    end
+    meta_entry                  = entries[meta_index];
+    allocate_record.block       = meta_entry.pc[TARGET_W-1:OFFSET_W];
+    allocate_record.hist        = meta_entry.hist;
+    allocate_record.ras_pointer = meta_entry.ras_pointer;
+    allocate_record.ras_top     = meta_entry.ras_top;
+  end
+
+  dgf_fetch_records u_records (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .allocate        (record_allocate),
+      .allocate_record (allocate_record),
+      .full            (records_full),
+      .allocate_index  (allocate_index),
+      .resolve         (branch.valid && branch.record_valid),
+      .resolve_index   (branch.record),
+      .resolve_taken   (branch.taken),
+      .resolve_target  (branch.target.addr[VADDR_W-1:1]),
+      .mispredict      (branch.valid && branch.mispredict && branch.record_valid),
+      .flush           (flush.valid),
+      .commit          (commit.valid & commit.record),
+      .read_record     (read_record),
+      .train_available (train_available),
+      .train_read      (train_read),
+      .train_data_valid(train_data_valid),
+      .train_taken     (train_taken),
+      .train_target    (train_target),
+      .train_done      (t_writing && !w_item.from_decode)
+  );
+
+  // training: a record is read, waits in t for an array read slot, and writes the arrays from w
+  // in the cycle after its read
+  assign t_lookup    = lookup_of(t_item.block, t_item.hist, !t_item.from_decode);
+  assign w_lookup    = lookup_of(w_item.block, w_item.hist, !w_item.from_decode);
+  assign train_grant = t_valid && !any_redirect && (!p0_wants || (t_wait == 2'(WaitLimit)));
+  assign t_free_next = !t_valid || train_grant;
+  assign fix_load    = fix_valid && !a_issued && t_free_next;
+  assign train_read  = train_available && !a_issued && !fix_valid && t_free_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      a_issued  <= 1'b0;
+      t_valid   <= 1'b0;
+      t_writing <= 1'b0;
+      t_wait    <= '0;
+      fix_valid <= 1'b0;
+    end else begin
+      a_issued  <= train_read;
+      t_writing <= train_grant;
+      if (train_data_valid || fix_load) t_valid <= 1'b1;
+      else if (train_grant) t_valid <= 1'b0;
+      if (!t_valid || train_grant) t_wait <= '0;
+      else if (t_wait != 2'(WaitLimit)) t_wait <= t_wait + 1'b1;
+      if (decode_redirect) fix_valid <= 1'b1;
+      else if (fix_load) fix_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_grant) begin
+      w_item <= t_item;
+    end
+    if (train_data_valid) begin
+      t_item.from_decode <= 1'b0;
+      t_item.remove <= 1'b0;
+      t_item.block <= read_record.block;
+      t_item.offset <= read_record.offset;
+      t_item.kind        <= !read_record.jalr ? KIND_COND : read_record.call ? KIND_INDIRECT_CALL :
+          read_record.ret ? KIND_RETURN : KIND_INDIRECT;
+      t_item.taken <= read_record.jalr || train_taken;
+      t_item.target <= train_target;
+      t_item.hist <= read_record.hist;
+    end else if (fix_load) begin
+      t_item.from_decode <= 1'b1;
+      t_item.remove      <= fix_remove;
+      t_item.block       <= fix_end[TARGET_W-1:OFFSET_W];
+      t_item.offset      <= fix_end[OFFSET_W-1:0];
+      t_item.kind        <= fix_call ? KIND_CALL : KIND_JUMP;
+      t_item.taken       <= !fix_remove;
+      t_item.target      <= fix_target;
+      t_item.hist        <= '0;
+    end
+  end
+
+  // btb fix after a decode redirect
+  always_ff @(posedge clk) begin
+    if (decode_redirect) begin
+      fix_remove <= !predict.redirect_taken;
+      fix_call   <= predict.redirect_call;
+      fix_end    <= decode_end;
+      fix_target <= predict.redirect_pc.addr[VADDR_W-1:1];
+    end
+  end
+
+  dgf_fetch_train u_train (
+      .item                (w_item),
+      .lookup              (w_lookup),
+      .replace_way         (replace_way),
+      .btb_ways            (btb_ways),
+      .bimodal_row         (bimodal_row),
+      .tagged_rows         (tagged_rows),
+      .indirect_entry      (indirect_entry),
+      .btb_write           (btb_write_raw),
+      .btb_write_ways      (btb_write_ways),
+      .bimodal_write       (bimodal_write_raw),
+      .bimodal_write_row   (bimodal_write_row),
+      .tagged_write        (tagged_write_raw),
+      .tagged_write_row    (tagged_write_row),
+      .indirect_write      (indirect_write_raw),
+      .indirect_write_entry(indirect_write_entry)
+  );
+
+  assign btb_write      = t_writing && btb_write_raw;
+  assign bimodal_write  = t_writing && bimodal_write_raw;
+  assign tagged_write   = {TABLES{t_writing}} & tagged_write_raw;
+  assign indirect_write = t_writing && indirect_write_raw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replace_way <= '0;
+    end else if (btb_write) begin
+      replace_way <= replace_way + 1'b1;
+    end
+  end
+
+  // the icache could take a block that the predictor has not made
+  assign events.fetch_stall = started && ftq.ready && !ftq.valid;
+
+endmodule
