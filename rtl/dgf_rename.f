@@ -6,8 +6,8 @@ rtl/if/dgf_commit_if.sv
 rtl/if/dgf_branch_if.sv
 rtl/if/dgf_flush_if.sv
 rtl/common/dgf_ram_macro_pkg.sv
-rtl/common/dgf_ram_1r1w_macro.sv
-rtl/common/dgf_ram_1r1w.sv
+rtl/common/dgf_ram_1p_macro.sv
+rtl/common/dgf_ram_1p.sv
 rtl/common/dgf_clock_gate.sv
 rtl/rename/dgf_rename_freelist.sv
 rtl/rename/dgf_rename_map.sv

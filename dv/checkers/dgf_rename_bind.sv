@@ -21,5 +21,7 @@ bind dgf_rename dgf_rename_chk rename_checker (
     .r2_valid         (r2_valid),
     .r2_brmask        (r2_brmask),
     .out_valid        (out_valid),
-    .out_brmask       (out_brmask)
+    .out_brmask       (out_brmask),
+    .save             (save_q),
+    .save_tag         (save_tag_q)
 );

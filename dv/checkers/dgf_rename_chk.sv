@@ -24,7 +24,9 @@ module dgf_rename_chk
     input logic [RENAME_WIDTH-1:0] r2_valid,
     input brmask_t [RENAME_WIDTH-1:0] r2_brmask,
     input logic [RENAME_WIDTH-1:0] out_valid,
-    input brmask_t [RENAME_WIDTH-1:0] out_brmask
+    input brmask_t [RENAME_WIDTH-1:0] out_brmask,
+    input logic save,
+    input brtag_t save_tag
 );
 
   function automatic int ones(logic [RENAME_WIDTH-1:0] bits);
@@ -80,6 +82,26 @@ module dgf_rename_chk
         renamed_valid[slot] |-> (renamed_op[slot].brmask & ~live) == '0)
     else $error("%m: brmask names a free tag");
   end
+
+  // the checkpoint array has one port, so a save in a mispredict cycle is
+  // dropped; it must belong to a branch that the mispredict squashes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      branch_valid && branch_mispredict && save |=> !live[$past(
+      save_tag
+  )])
+  else $error("%m: checkpoint of a surviving branch dropped");
+
+  // one map port and one ready lookup serve the third sources of a group
+  int unsigned thirds;
+  always_comb begin
+    thirds = 0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (renamed_valid[slot] && renamed_op[slot].m.rs3_valid) thirds++;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) thirds <= 1)
+  else $error("%m: %0d third sources leave rename together", $sampled(thirds));
 
   // distinct destinations leave together
   always_comb begin

@@ -21,8 +21,11 @@ module dgf_dispatch
   localparam int unsigned Width = RENAME_WIDTH;
   localparam int unsigned Pipes = NUM_PIPES;
   localparam int unsigned Writes = QUEUE_WRITES;
+  localparam int unsigned SteerCases = 4;
 
   typedef logic [2:0] count_t;
+  // bit k is set when a count exceeds k
+  typedef logic [Width-1:0] level_t;
 
   logic kill;
   brmask_t branch_clear;
@@ -43,6 +46,13 @@ module dgf_dispatch
   pipe_e alu_low;
   pipe_e alu_high;
   logic alubr_first;
+  logic [1:0] steer;
+
+  // fit of each prefix: everything but the alu queues, then each steering case
+  logic [Width-1:0] base_fits;
+  level_t [Width-1:0] alu_levels;
+  level_t [Width-1:0] branch_levels;
+  logic [SteerCases-1:0][Width-1:0] case_take;
 
   // queue slots
   logic [Pipes-1:0][Writes-1:0] slot_valid;
@@ -76,9 +86,9 @@ module dgf_dispatch
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
       killed[slot] = kill;
-      no_uop[slot] = renamed.op[slot].m.f.zero_idiom || renamed.op[slot].m.fault.valid || renamed.op[slot].m.f.fu == FU_NONE ||
+      no_uop[slot] = renamed.op[slot].m.f.zero_idiom || renamed.op[slot].m.fault.valid ||
+          renamed.op[slot].m.f.fu == FU_NONE ||
           (renamed.op[slot].m.f.fu == FU_SYSTEM && renamed.op[slot].m.f.op != 6'(SYS_SFENCE_VMA));
-      is_alu[slot] = !no_uop[slot] && renamed.op[slot].m.f.fu == FU_ALU;
       is_load[slot] = !no_uop[slot] && (renamed.op[slot].m.f.fu == FU_LOAD ||
                                         (renamed.op[slot].m.f.fu == FU_AMO && renamed.op[slot].m.f.op == 6'(AMO_LR)));
       is_store[slot] = !no_uop[slot] && (renamed.op[slot].m.f.fu == FU_STORE ||
@@ -91,6 +101,7 @@ module dgf_dispatch
         FU_FADD, FU_FMISC, FU_FCVT, FU_FDIV: target[slot] = PIPE_FP1;
         default: target[slot] = PIPE_ALU0;
       endcase
+      is_alu[slot] = !no_uop[slot] && target[slot] == PIPE_ALU0;
     end
 
     // twins alternate from the emptier one; alu-br leads only when both twins are fuller
@@ -118,46 +129,139 @@ module dgf_dispatch
     end
   end
 
-  // the longest prefix whose micro-ops and entries all fit
-  always_comb begin
-    count_t [Pipes-1:0] used_slots;
-    logic [3:0] uops;
-    count_t loads;
-    count_t stores;
+  // the longest prefix whose micro-ops and entries all fit. each prefix is
+  // counted on its own from one-bit flags, as thermometer codes that meet
+  // limits decoded straight from the inputs. the alu queues are checked for
+  // all four steering cases at once, and the queue occupancy picks one late
+  // in the cycle.
+  // a user flagged in doubles counts twice
+  function automatic level_t prefix_level(logic [Width-1:0] users, logic [Width-1:0] doubles,
+                                          int last);
+    logic [Width-1:0] mask;
+    int total;
+    level_t level;
+    mask  = Width'((1 << (last + 1)) - 1);
+    total = $countones(users & mask) + $countones(users & doubles & mask);
+    for (int count = 0; count < Width; count++) begin
+      level[count] = total > count;
+    end
+    return level;
+  endfunction
+
+  function automatic logic queue_fits(logic [2:0] level, logic [3:0] free);
+    return !level[2] && (!level[1] || free > 4'd1) && (!level[0] || free != 4'd0);
+  endfunction
+
+  function automatic logic entries_fit(level_t level, logic [6:0] free);
     logic fits;
-    used_slots = '0;
-    uops = '0;
-    loads = '0;
-    stores = '0;
     fits = 1'b1;
+    for (int count = 0; count < Width; count++) begin
+      if (level[count] && free <= 7'(count)) fits = 1'b0;
+    end
+    return fits;
+  endfunction
+
+  always_comb begin
+    logic [Pipes-1:0][Width-1:0] users;
+    logic [Width-1:0] issued;
+    logic [Width-1:0] loads;
+    logic [Width-1:0] stores;
+    logic [Width-1:0] alus;
+    users  = '0;
+    issued = '0;
+    loads  = '0;
+    stores = '0;
+    alus   = '0;
     for (int slot = 0; slot < Width; slot++) begin
-      loads_before[slot]  = loads;
-      stores_before[slot] = stores;
-      if (renamed.valid[slot] && !no_uop[slot]) begin
-        if (is_store[slot]) begin
-          used_slots[target[slot]] = used_slots[target[slot]] + 3'd2;
-          uops = uops + 4'd2;
-        end else begin
-          used_slots[target[slot]] = used_slots[target[slot]] + 3'd1;
-          uops = uops + 4'd1;
-        end
+      issued[slot] = renamed.valid[slot] && !no_uop[slot];
+      loads[slot] = renamed.valid[slot] && is_load[slot];
+      stores[slot] = renamed.valid[slot] && is_store[slot];
+      alus[slot] = renamed.valid[slot] && is_alu[slot];
+      users[target[slot]][slot] = issued[slot] && !is_alu[slot];
+    end
+    for (int slot = 0; slot < Width; slot++) begin
+      logic [Width-1:0] prefix;
+      logic [3:0] uops;
+      logic rob_fits;
+      logic lq_fits;
+      logic sq_fits;
+      logic fits;
+      prefix = Width'((1 << (slot + 1)) - 1);
+      uops = 4'($countones(issued & prefix)) + 4'($countones(stores & prefix));
+      rob_fits = (ROB_IDX_W + 1)'(slot + 1) <= rob_alloc.free;
+      lq_fits = entries_fit(prefix_level(loads, '0, slot), 7'(lsq_alloc.lq_free));
+      sq_fits = entries_fit(prefix_level(stores, '0, slot), 7'(lsq_alloc.sq_free));
+      fits = renamed.valid[slot] && !killed[slot] && uops <= 4'(DISPATCH_UOPS) && rob_fits &&
+          lq_fits && sq_fits;
+      for (int pipe = int'(PIPE_MULDIV); pipe < Pipes; pipe++) begin
+        logic [2:0] level;
+        level = 3'(prefix_level(users[pipe], stores, slot));
+        if (!queue_fits(level, dispatch.free[pipe])) fits = 1'b0;
       end
-      loads  = loads + count_t'(renamed.valid[slot] && is_load[slot]);
-      stores = stores + count_t'(renamed.valid[slot] && is_store[slot]);
-      if (!renamed.valid[slot] || killed[slot] || uops > 4'(DISPATCH_UOPS) ||
-          (ROB_IDX_W + 1)'(slot + 1) > rob_alloc.free ||
-          (LQ_IDX_W + 1)'(loads) > lsq_alloc.lq_free ||
-          (SQ_IDX_W + 1)'(stores) > lsq_alloc.sq_free) begin
-        fits = 1'b0;
-      end
-      for (int pipe = 0; pipe < Pipes; pipe++) begin
-        if (used_slots[pipe] > 3'(Writes) || 4'(used_slots[pipe]) > dispatch.free[pipe]) begin
-          fits = 1'b0;
-        end
-      end
-      take[slot] = fits;
+      base_fits[slot] = fits;
+      alu_levels[slot] = prefix_level(alus, '0, slot);
+      branch_levels[slot] = prefix_level(users[PIPE_ALUBR], '0, slot);
     end
   end
+
+  // lsq ids of each macro-op
+  always_comb begin
+    count_t loads;
+    count_t stores;
+    loads  = '0;
+    stores = '0;
+    for (int slot = 0; slot < Width; slot++) begin
+      loads_before[slot] = loads;
+      stores_before[slot] = stores;
+      loads = loads + count_t'(renamed.valid[slot] && is_load[slot]);
+      stores = stores + count_t'(renamed.valid[slot] && is_store[slot]);
+    end
+  end
+
+  always_comb begin
+    for (int steer_case = 0; steer_case < SteerCases; steer_case++) begin
+      logic first;
+      pipe_e low;
+      pipe_e high;
+      logic fits;
+      level_t alus;
+      logic [2:0] branches;
+      logic [2:0] low_level;
+      logic [2:0] high_level;
+      logic [2:0] alubr_level;
+      logic low_fits;
+      logic high_fits;
+      logic alubr_fits;
+      first = steer_case[1];
+      low   = steer_case[0] ? PIPE_ALU1 : PIPE_ALU0;
+      high  = steer_case[0] ? PIPE_ALU0 : PIPE_ALU1;
+      fits  = 1'b1;
+      for (int slot = 0; slot < Width; slot++) begin
+        alus = alu_levels[slot];
+        branches = branch_levels[slot][2:0];
+        if (first) begin
+          // alu-br takes the first alu micro-op, the emptier twin the second and fourth
+          alubr_level = alus[0] ? {branches[1:0], 1'b1} : branches;
+          low_level   = {1'b0, alus[3], alus[1]};
+          high_level  = {2'b00, alus[2]};
+        end else begin
+          alubr_level = branches;
+          low_level   = {1'b0, alus[2], alus[0]};
+          high_level  = {1'b0, alus[3], alus[1]};
+        end
+        low_fits   = queue_fits(low_level, dispatch.free[low]);
+        high_fits  = queue_fits(high_level, dispatch.free[high]);
+        alubr_fits = queue_fits(alubr_level, dispatch.free[PIPE_ALUBR]);
+        if (!base_fits[slot] || !low_fits || !high_fits || !alubr_fits) begin
+          fits = 1'b0;
+        end
+        case_take[steer_case][slot] = fits;
+      end
+    end
+  end
+
+  assign steer = {alubr_first, alu_low == PIPE_ALU1};
+  assign take  = case_take[steer];
 
   always_comb begin
     renamed.taken = '0;
@@ -256,12 +360,14 @@ module dgf_dispatch
     return result;
   endfunction
 
-  // queue slots in program order; a store fills both slots of the st queue
+  // queue slots in program order; a store fills both slots of the st queue.
+  // slots are chosen without waiting for the fit, and only the valid bits
+  // depend on it. a third micro-op for one queue never fits, so it is left out.
   always_comb begin
     slot_valid  = '0;
     slot_select = '0;
     for (int slot = 0; slot < Width; slot++) begin
-      if (take[slot] && !no_uop[slot]) begin
+      if (renamed.valid[slot] && !no_uop[slot] && !slot_valid[target[slot]][1]) begin
         if (slot_valid[target[slot]][0]) begin
           slot_valid[target[slot]][1]        = 1'b1;
           slot_select[target[slot]][1][slot] = 1'b1;
@@ -293,12 +399,12 @@ module dgf_dispatch
             uop.psrc1_ready = 1'b1;
             uop.pdst_valid  = 1'b0;
           end
-          dispatch.valid[pipe][write] = slot_valid[pipe][0];
+          dispatch.valid[pipe][write] = (slot_select[pipe][0] & take) != '0;
         end else begin
           for (int slot = write; slot < Width; slot++) begin
             if (slot_select[pipe][write][slot]) uop = uop | pipe_fields(base[slot], pipe);
           end
-          dispatch.valid[pipe][write] = slot_valid[pipe][write];
+          dispatch.valid[pipe][write] = (slot_select[pipe][write] & take) != '0;
         end
         dispatch.uop[pipe][write] = uop;
       end

@@ -21,26 +21,35 @@ module dgf_rename
   localparam int unsigned FpCountWidth = $clog2(FP_FREE_DEPTH + 1);
   localparam int unsigned MapWidth = 31 * PREG_W + 32 * FpWidth;
   localparam int unsigned CheckpointWidth = MapWidth + IntPointerWidth + FpPointerWidth;
+  localparam int unsigned MapReads = 3 * Width + 1;
+  localparam int unsigned ThirdPort = 3 * Width;
+  localparam int unsigned Lookups = 2 * Width + 1;
+  localparam int unsigned ThirdLookup = 2 * Width;
 
   typedef logic [1:0] slot_t;
+
+  // a source of the group in R2, fed by an older op of the same group when dep is set
+  typedef struct packed {
+    preg_t psrc;
+    logic  dep;
+    slot_t slot;
+  } source_t;
 
   // a macro-op between R1 and R2; sources fed by an older op of the same
   // group wait for that op's register from the free list in R2
   typedef struct packed {
-    macro_op_t           m;
-    preg_t [Sources-1:0] psrc;
-    logic [Sources-1:0]  src_dep;
-    slot_t [Sources-1:0] src_slot;
-    preg_t               old_pdst;
-    logic                old_dep;
-    slot_t               old_slot;
-    logic                writes;
-    logic                alloc_int;
-    logic                alloc_fp;
-    slot_t               alloc_rank;
-    brmask_t             brmask;
-    logic                brtag_valid;
-    brtag_t              brtag;
+    macro_op_t             m;
+    source_t [Sources-2:0] src;
+    preg_t                 old_pdst;
+    logic                  old_dep;
+    slot_t                 old_slot;
+    logic                  writes;
+    logic                  alloc_int;
+    logic                  alloc_fp;
+    slot_t                 alloc_rank;
+    brmask_t               brmask;
+    logic                  brtag_valid;
+    brtag_t                brtag;
   } staged_t;
 
   // pipeline registers; payloads sit behind clock gates and only the
@@ -54,6 +63,8 @@ module dgf_rename
   logic [Width-1:0] out_valid;
   renamed_op_t [Width-1:0] out_op;
   brmask_t [Width-1:0] out_brmask;
+  source_t r2_third;
+  preg_t out_third;
   logic r2_clk;
   logic out_clk;
 
@@ -83,9 +94,12 @@ module dgf_rename
   logic [2:0] fp_commit_count;
 
   // maps
-  areg_t [4*Width-1:0] map_read_areg;
-  logic [4*Width-1:0] map_read_fp;
-  preg_t [4*Width-1:0] map_read_preg;
+  areg_t [MapReads-1:0] map_read_areg;
+  logic [MapReads-1:0] map_read_fp;
+  preg_t [MapReads-1:0] map_read_preg;
+  areg_t [Width-1:0][Sources:0] lookup_areg;
+  logic [Width-1:0][Sources:0] lookup_in_fp;
+  preg_t [Width-1:0][Sources:0] lookup_map;
   logic [Width-1:0] map_write;
   logic [Width-1:0] r2_fp_write;
   areg_t [Width-1:0] r2_rd;
@@ -112,6 +126,7 @@ module dgf_rename
   logic [IntCountWidth:0] int_available;
   logic [FpCountWidth:0] fp_available;
   staged_t [Width-1:0] r1_staged;
+  source_t r1_third;
 
   // R2
   logic r2_any;
@@ -121,15 +136,16 @@ module dgf_rename
   logic [2:0] r2_fp_needs;
   renamed_op_t [Width-1:0] r2_renamed;
   logic r2_branch;
+  preg_t r2_third_psrc;
   brtag_t r2_branch_tag;
 
   // output
   logic [Width-1:0][2:0] out_rank;
   logic [Width-1:0] out_taken;
   logic out_drain;
-  logic [3*Width-1:0] ready_lookup;
-  preg_t [3*Width-1:0] lookup_preg;
-  logic [3*Width-1:0] lookup_fp;
+  logic [Lookups-1:0] ready_lookup;
+  preg_t [Lookups-1:0] lookup_preg;
+  logic [Lookups-1:0] lookup_fp;
 
   // only the operation and register fields decide a zero idiom
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,26 +205,33 @@ module dgf_rename
   assign int_available = (IntCountWidth + 1)'(int_count) - (r2_any ? (IntCountWidth + 1)'(r2_int_needs) : '0);
   assign fp_available = (FpCountWidth + 1)'(fp_count) - (r2_any ? (FpCountWidth + 1)'(r2_fp_needs) : '0);
 
+  // one map port serves the third sources of a group, which matches the one
+  // fused multiply-add a cycle that FP0 accepts
   always_comb begin
     logic open;
+    logic third_taken;
     logic [2:0] int_needed;
     logic [2:0] fp_needed;
-    open       = 1'b1;
-    int_needed = '0;
-    fp_needed  = '0;
+    open        = 1'b1;
+    third_taken = 1'b0;
+    int_needed  = '0;
+    fp_needed   = '0;
     for (int slot = 0; slot < Width; slot++) begin
       int_needed = int_needed + 3'(r1_valid[slot] && r1_alloc_int[slot]);
       fp_needed  = fp_needed + 3'(r1_valid[slot] && r1_alloc_fp[slot]);
       if (r1_valid[slot]) begin
         if ((IntCountWidth + 1)'(int_needed) > int_available ||
             (FpCountWidth + 1)'(fp_needed) > fp_available ||
-            (r1_branch[slot] && !tag_free)) begin
+            (r1_branch[slot] && !tag_free) || (r1_op[slot].rs3_valid && third_taken)) begin
           open = 1'b0;
         end
       end
       r1_send[slot] = r1_valid[slot] && open;
       if (r1_valid[slot] && r1_branch[slot]) begin
         open = 1'b0;
+      end
+      if (r1_valid[slot] && r1_op[slot].rs3_valid) begin
+        third_taken = 1'b1;
       end
     end
   end
@@ -219,21 +242,38 @@ module dgf_rename
 
   // R1 map lookups: rs1, rs2, rs3 and the old mapping of rd
   always_comb begin
+    map_read_areg[ThirdPort] = '0;
+    map_read_fp[ThirdPort]   = 1'b1;
+    for (int slot = Width - 1; slot >= 0; slot--) begin
+      if (r1_valid[slot] && r1_op[slot].rs3_valid) begin
+        map_read_areg[ThirdPort] = r1_op[slot].rs3;
+      end
+    end
     for (int slot = 0; slot < Width; slot++) begin
-      map_read_areg[4*slot+0] = r1_op[slot].rs1;
-      map_read_fp[4*slot+0]   = r1_op[slot].rs1_fp;
-      map_read_areg[4*slot+1] = r1_op[slot].rs2;
-      map_read_fp[4*slot+1]   = r1_op[slot].rs2_fp;
-      map_read_areg[4*slot+2] = r1_op[slot].rs3;
-      map_read_fp[4*slot+2]   = 1'b1;
-      map_read_areg[4*slot+3] = r1_op[slot].rd;
-      map_read_fp[4*slot+3]   = r1_op[slot].rd_fp;
+      map_read_areg[3*slot+0] = r1_op[slot].rs1;
+      map_read_fp[3*slot+0] = r1_op[slot].rs1_fp;
+      map_read_areg[3*slot+1] = r1_op[slot].rs2;
+      map_read_fp[3*slot+1] = r1_op[slot].rs2_fp;
+      map_read_areg[3*slot+2] = r1_op[slot].rd;
+      map_read_fp[3*slot+2] = r1_op[slot].rd_fp;
+      lookup_areg[slot] = {r1_op[slot].rd, r1_op[slot].rs3, r1_op[slot].rs2, r1_op[slot].rs1};
+      lookup_in_fp[slot] = {r1_op[slot].rd_fp, 1'b1, r1_op[slot].rs2_fp, r1_op[slot].rs1_fp};
+      lookup_map[slot] = {
+        map_read_preg[3*slot+2],
+        map_read_preg[ThirdPort],
+        map_read_preg[3*slot+1],
+        map_read_preg[3*slot+0]
+      };
     end
   end
 
-  // R1 dependences: an older op of the group, then the group in R2, then the map
+  // R1 dependences: an older op of the group, else the map, which already
+  // shows the writes of the group in R2
   always_comb begin
-    r1_staged = '0;
+    logic third_found;
+    r1_staged   = '0;
+    r1_third    = '0;
+    third_found = 1'b0;
     for (int slot = 0; slot < Width; slot++) begin
       logic [int'(Sources):0] lookup_valid;
       lookup_valid = {
@@ -242,6 +282,10 @@ module dgf_rename
       r1_staged[slot].m = r1_op[slot];
       r1_staged[slot].m.f.zero_idiom = r1_op[slot].f.zero_idiom || r1_zero[slot];
       r1_staged[slot].m.rd_valid = r1_op[slot].rd_valid && !r1_op[slot].fault.valid;
+      // later stages read the physical sources only
+      r1_staged[slot].m.rs1 = '0;
+      r1_staged[slot].m.rs2 = '0;
+      r1_staged[slot].m.rs3 = '0;
       r1_staged[slot].writes = r1_writes[slot];
       r1_staged[slot].alloc_int = r1_alloc_int[slot];
       r1_staged[slot].alloc_fp = r1_alloc_fp[slot];
@@ -261,16 +305,12 @@ module dgf_rename
         logic  in_group;
         logic  group_zero;
         slot_t group_slot;
-        logic  in_r2;
-        preg_t r2_preg;
         preg_t resolved;
-        areg = map_read_areg[4*slot+source];
-        fp = map_read_fp[4*slot+source];
+        areg = lookup_areg[slot][source];
+        fp = lookup_in_fp[slot][source];
         in_group = 1'b0;
         group_zero = 1'b0;
         group_slot = '0;
-        in_r2 = 1'b0;
-        r2_preg = '0;
         for (int older = 0; older < slot; older++) begin
           if (r1_valid[older] && r1_writes[older] && r1_op[older].rd == areg &&
               r1_op[older].rd_fp == fp) begin
@@ -279,29 +319,29 @@ module dgf_rename
             group_slot = slot_t'(older);
           end
         end
-        for (int previous = 0; previous < Width; previous++) begin
-          if (r2_valid[previous] && r2[previous].writes && r2[previous].m.rd == areg &&
-              r2[previous].m.rd_fp == fp) begin
-            in_r2   = 1'b1;
-            r2_preg = r2_pdst[previous];
-          end
-        end
         if (!lookup_valid[source] || (!fp && areg == '0) || in_group) begin
           resolved = '0;
-        end else if (in_r2) begin
-          resolved = r2_preg;
         end else begin
-          resolved = map_read_preg[4*slot+source];
+          resolved = lookup_map[slot][source];
         end
         if (source == Sources) begin
           r1_staged[slot].old_pdst = resolved;
           r1_staged[slot].old_dep  = lookup_valid[source] && in_group && !group_zero;
           r1_staged[slot].old_slot = group_slot;
+        end else if (source == Sources - 1) begin
+          if (r1_valid[slot] && lookup_valid[source] && !third_found) begin
+            r1_third.psrc = resolved;
+            r1_third.dep  = in_group && !group_zero;
+            r1_third.slot = group_slot;
+          end
         end else begin
-          r1_staged[slot].psrc[source]     = resolved;
-          r1_staged[slot].src_dep[source]  = lookup_valid[source] && in_group && !group_zero;
-          r1_staged[slot].src_slot[source] = group_slot;
+          r1_staged[slot].src[source].psrc = resolved;
+          r1_staged[slot].src[source].dep  = lookup_valid[source] && in_group && !group_zero;
+          r1_staged[slot].src[source].slot = group_slot;
         end
+      end
+      if (r1_valid[slot] && r1_op[slot].rs3_valid) begin
+        third_found = 1'b1;
       end
     end
   end
@@ -340,23 +380,25 @@ module dgf_rename
         end
       end
     end
+    r2_third_psrc = r2_third.dep ? r2_pdst[r2_third.slot] : r2_third.psrc;
     for (int slot = 0; slot < Width; slot++) begin
-      preg_t [Sources-1:0] psrc;
-      for (int source = 0; source < Sources; source++) begin
-        psrc[source] = r2[slot].src_dep[source] ? r2_pdst[r2[slot].src_slot[source]] :
-            r2[slot].psrc[source];
+      preg_t [Sources-2:0] psrc;
+      for (int source = 0; source < Sources - 1; source++) begin
+        psrc[source] = r2[slot].src[source].dep ? r2_pdst[r2[slot].src[source].slot] :
+            r2[slot].src[source].psrc;
       end
       r2_renamed[slot] = '0;
       r2_renamed[slot].m = r2[slot].m;
       r2_renamed[slot].psrc1 = psrc[0];
       r2_renamed[slot].psrc2 = psrc[1];
-      r2_renamed[slot].psrc3 = psrc[2];
+      // the one third source of the group is kept apart, see out_third
+      r2_renamed[slot].psrc3 = '0;
       r2_renamed[slot].pdst = r2_pdst[slot];
       r2_renamed[slot].old_pdst = r2[slot].old_dep ? r2_pdst[r2[slot].old_slot] : r2[slot].old_pdst;
       r2_renamed[slot].brmask = r2_brmask[slot] & ~branch_clear;
       r2_renamed[slot].brtag_valid = r2[slot].brtag_valid;
       r2_renamed[slot].brtag = r2[slot].brtag;
-      map_write[slot] = r2_fire && r2_valid[slot] && r2[slot].writes;
+      map_write[slot] = r2_valid[slot] && r2[slot].writes;
     end
   end
 
@@ -378,7 +420,8 @@ module dgf_rename
   );
 
   always_ff @(posedge r2_clk) begin
-    r2 <= r1_staged;
+    r2       <= r1_staged;
+    r2_third <= r1_third;
   end
 
   always_ff @(posedge clk) begin
@@ -431,7 +474,8 @@ module dgf_rename
   );
 
   always_ff @(posedge out_clk) begin
-    out_op <= r2_renamed;
+    out_op    <= r2_renamed;
+    out_third <= r2_third_psrc;
   end
 
   always_ff @(posedge clk) begin
@@ -444,13 +488,13 @@ module dgf_rename
   // ready bits come straight from the scoreboard, which dispatch updates
   // with the same cycle's wakeups and cancels
   always_comb begin
+    lookup_preg[ThirdLookup] = out_third;
+    lookup_fp[ThirdLookup]   = 1'b1;
     for (int position = 0; position < Width; position++) begin
-      lookup_preg[3*position+0] = out_op[position].psrc1;
-      lookup_fp[3*position+0]   = out_op[position].m.rs1_valid && out_op[position].m.rs1_fp;
-      lookup_preg[3*position+1] = out_op[position].psrc2;
-      lookup_fp[3*position+1]   = out_op[position].m.rs2_valid && out_op[position].m.rs2_fp;
-      lookup_preg[3*position+2] = out_op[position].psrc3;
-      lookup_fp[3*position+2]   = out_op[position].m.rs3_valid;
+      lookup_preg[2*position+0] = out_op[position].psrc1;
+      lookup_fp[2*position+0]   = out_op[position].m.rs1_valid && out_op[position].m.rs1_fp;
+      lookup_preg[2*position+1] = out_op[position].psrc2;
+      lookup_fp[2*position+1]   = out_op[position].m.rs2_valid && out_op[position].m.rs2_fp;
     end
   end
 
@@ -463,9 +507,14 @@ module dgf_rename
           renamed.valid[slot] = 1'b1;
           renamed.op[slot] = out_op[position];
           renamed.op[slot].brmask = out_brmask[position];
-          renamed.op[slot].psrc1_ready = ready_lookup[3*position+0];
-          renamed.op[slot].psrc2_ready = ready_lookup[3*position+1];
-          renamed.op[slot].psrc3_ready = ready_lookup[3*position+2];
+          renamed.op[slot].psrc1_ready = ready_lookup[2*position+0];
+          renamed.op[slot].psrc2_ready = ready_lookup[2*position+1];
+          if (out_op[position].m.rs3_valid) begin
+            renamed.op[slot].psrc3 = out_third;
+            renamed.op[slot].psrc3_ready = ready_lookup[ThirdLookup];
+          end else begin
+            renamed.op[slot].psrc3_ready = 1'b1;
+          end
         end
       end
     end
@@ -537,7 +586,7 @@ module dgf_rename
   end
 
   dgf_rename_map #(
-      .READS(4 * Width)
+      .READS(MapReads)
   ) maps (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -548,6 +597,7 @@ module dgf_rename
       .write_fp          (r2_fp_write),
       .write_areg        (r2_rd),
       .write_preg        (r2_pdst),
+      .write_fire        (r2_fire),
       .commit_valid      (commit_map_write),
       .commit_fp         (commit.rd_fp),
       .commit_areg       (commit.rd),
@@ -586,7 +636,7 @@ module dgf_rename
   );
 
   dgf_rename_scoreboard #(
-      .LOOKUPS(3 * Width)
+      .LOOKUPS(Lookups)
   ) scoreboard (
       .clk         (clk),
       .rst_n       (rst_n),

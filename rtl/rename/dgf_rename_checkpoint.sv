@@ -28,6 +28,7 @@ module dgf_rename_checkpoint
 );
 
   brmask_t live_q;
+  logic read;
   brmask_t clear;
   brmask_t [NUM_CHECKPOINTS-1:0] older;
 
@@ -66,17 +67,20 @@ module dgf_rename_checkpoint
     end
   end
 
-  dgf_ram_1r1w #(
+  // one port: a mispredict reads instead of a save in the same cycle, which
+  // can only belong to a younger branch that the mispredict squashes
+  assign read = resolve && mispredict;
+
+  dgf_ram_1p #(
       .DEPTH(NUM_CHECKPOINTS),
       .WIDTH(WIDTH)
   ) states (
-      .clk       (clk),
-      .read_en   (resolve && mispredict),
-      .read_addr (resolve_tag),
-      .read_data (restore_state),
-      .write_en  (save),
-      .write_addr(save_tag),
-      .write_data(save_state)
+      .clk  (clk),
+      .en   (read || save),
+      .we   (!read),
+      .addr (read ? resolve_tag : save_tag),
+      .wdata(save_state),
+      .rdata(restore_state)
   );
 
 endmodule

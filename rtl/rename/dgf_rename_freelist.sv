@@ -154,11 +154,24 @@ module dgf_rename_freelist #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      if (bank_write[bank]) begin
-        entries[bank_write_row[bank]][bank] <= bank_write_data[bank];
+  // each entry has its own clock gate, so it needs no hold path
+  for (genvar row = 0; row < Rows; row++) begin : g_row
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      logic entry_clk;
+      logic [WIDTH-1:0] entry;
+
+      dgf_clock_gate gate (
+          .clk        (clk),
+          .enable     (bank_write[bank] && bank_write_row[bank] == RowWidth'(row)),
+          .test_enable(1'b0),
+          .gated_clk  (entry_clk)
+      );
+
+      always_ff @(posedge entry_clk) begin
+        entry <= bank_write_data[bank];
       end
+
+      assign entries[row][bank] = entry;
     end
   end
 
