@@ -1,0 +1,809 @@
+module dgf_lsu
+  import dgf_pkg::*;
+  import dgf_lsu_pkg::*;
+#(
+    // the region map reaches the lsu only through the io flag of each tlb entry
+    /* verilator lint_off UNUSEDPARAM */
+    parameter logic [PADDR_W-1:0] MAIN0_BASE = MAIN0_BASE_DEFAULT,
+    parameter logic [PADDR_W-1:0] MAIN0_SIZE = MAIN0_SIZE_DEFAULT,
+    parameter logic [PADDR_W-1:0] MAIN1_BASE = MAIN1_BASE_DEFAULT,
+    parameter logic [PADDR_W-1:0] MAIN1_SIZE = MAIN1_SIZE_DEFAULT
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    dgf_lsq_alloc_if.lsu   lsq_alloc,
+    dgf_exec_if.pipe       exec_ld,
+    dgf_exec_if.pipe       exec_sta,
+    dgf_exec_if.pipe       exec_std,
+    dgf_wb_if.source       wb_ld,
+    dgf_wb_if.source       wb_ld_fp,
+    dgf_complete_if.source done_ld,
+    dgf_complete_if.source done_st,
+    dgf_wakeup_if.lsu      wakeup,
+    dgf_dcache_if.lsu      dcache,
+    dgf_tlb_if.tlb         dtlb,
+    dgf_commit_if.sink     commit,
+    dgf_branch_if.sink     branch,
+    dgf_flush_if.sink      flush,
+    dgf_fence_if.lsu       fence,
+    dgf_csr_if.sink        csr,
+    dgf_trace_if.lsu       trace,
+    dgf_event_if.lsu       events
+);
+
+
+  // kill and commit
+  logic kill_valid;
+  logic [COMMIT_WIDTH-1:0] commit_load;
+  logic [COMMIT_WIDTH-1:0] commit_store;
+
+  assign kill_valid   = branch.valid && branch.mispredict;
+  assign commit_load  = commit.valid & commit.load;
+  assign commit_store = commit.valid & commit.store;
+
+  // bypass from the load pipe's own write ports
+  xlen_t bypass_int;
+  xlen_t bypass_fp;
+
+  always_ff @(posedge clk) begin
+    bypass_int <= wb_ld.data;
+    bypass_fp  <= wb_ld_fp.data;
+  end
+
+  assign exec_ld.busy  = 1'b0;
+  assign exec_sta.busy = 1'b0;
+  assign exec_std.busy = 1'b0;
+
+  // translation context, one cycle late; every write to it flushes the pipeline, so no
+  // access can see the old value
+  priv_e ls_priv;
+  logic ls_sum;
+  logic ls_mxr;
+  logic [3:0] satp_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ls_priv   <= PRIV_M;
+      ls_sum    <= 1'b0;
+      ls_mxr    <= 1'b0;
+      satp_mode <= 4'd0;
+    end else begin
+      ls_priv   <= csr.ls_priv;
+      ls_sum    <= csr.sum;
+      ls_mxr    <= csr.mxr;
+      satp_mode <= csr.satp_mode;
+    end
+  end
+
+  // dtlb: port 0 for loads, port 1 for store addresses
+  logic [1:0] tlb_valid;
+  logic [1:0][VPN_W-1:0] tlb_vpn;
+  access_e [1:0] tlb_access;
+  logic [1:0] tlb_dirty;
+  logic [1:0] tlb_hit;
+  logic [1:0][PPN_W-1:0] tlb_ppn;
+  logic [1:0] tlb_page_fault;
+  logic [1:0] tlb_access_fault;
+  // loads never ask for the dirty bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] tlb_dirty_needed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] tlb_io;
+  logic load_fault_taken;
+  logic store_fault_taken;
+  logic miss_launch;
+
+  assign tlb_access = {ACCESS_STORE, ACCESS_LOAD};
+
+  dgf_tlb #(
+      .ENTRIES(32),
+      .PORTS  (2)
+  ) u_dtlb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .priv         (ls_priv),
+      .sum          (ls_sum),
+      .mxr          (ls_mxr),
+      .satp_mode    (satp_mode),
+      .lookup_valid (tlb_valid),
+      .lookup_vpn   (tlb_vpn),
+      .lookup_access(tlb_access),
+      .lookup_dirty (tlb_dirty),
+      .hit          (tlb_hit),
+      .ppn          (tlb_ppn),
+      .page_fault   (tlb_page_fault),
+      .access_fault (tlb_access_fault),
+      .dirty_needed (tlb_dirty_needed),
+      .io           (tlb_io),
+      .clear_fault  (load_fault_taken || store_fault_taken),
+      .miss_launch  (miss_launch),
+      .mmu          (dtlb)
+  );
+
+  // a walk in flight; loads and stores that missed wait for it to end
+  logic walk_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) walk_pending <= 1'b0;
+    else if (dtlb.resp_valid || dtlb.flush_all || dtlb.flush_vpn_valid) walk_pending <= 1'b0;
+    else if (miss_launch) walk_pending <= 1'b1;
+  end
+
+  // load queue, store queue and load pipe wiring
+  lq_fill_t fill;
+  lq_update_t [1:0] lq_update;
+  lq_replay_t replay;
+  logic replay_take;
+  logic [2:0] pipe_valid;
+  logic [2:0][LQ_IDX_W-1:0] pipe_lq;
+  logic [LQ_IDX_W-1:0] completing_lq;
+  logic completing_marked;
+  logic mark_report;
+  rob_id_t mark_rob;
+
+  sq_id_t sq_head;
+  sq_id_t frontier;
+  logic sq_empty;
+  logic data_event;
+  logic [SQ_IDX_W-1:0] data_event_sq;
+  logic [DW_W-1:0] search_dw;
+  logic [7:0] search_lanes;
+  sq_id_t search_sq;
+  logic [SQ_DEPTH-1:0][7:0] search_match;
+  logic [SQ_DEPTH-1:0][7:0] forward_match;
+  logic [SQ_IDX_W-1:0] forward_sq;
+  logic [7:0] forward_lanes;
+  xlen_t forward_data;
+  logic forward_std;
+  sq_id_t forward_std_sq;
+  logic forward_atomic;
+  sq_id_t forward_atomic_sq;
+  logic report_valid;
+  rob_id_t report_rob;
+  uop_part_e report_part;
+  logic report_taken;
+  sq_atomic_t atomic;
+  logic atomic_take;
+  logic atomic_done;
+  xlen_t atomic_value;
+  sq_retry_t retry;
+  logic retry_take;
+  sq_sta_t sta_write;
+  logic split_hi_write;
+  logic [DW_W-1:0] split_hi_dw;
+  logic split_hi_fault;
+  exc_cause_e split_hi_cause;
+  logic split_hi_io;
+  logic split_hi_done;
+  logic split_hi_faulted;
+  exc_cause_e split_hi_fault_cause;
+  logic split_hi_is_io;
+  logic std_valid;
+  xlen_t std_data;
+
+  // store address stages: SA0 adds, SA1 translates, SA2 writes the queue
+  typedef struct packed {
+    logic               valid;
+    store_pass_e        pass;
+    sq_id_t             sq;
+    logic [VADDR_W-1:0] vaddr;
+    logic               bad;
+    exc_cause_e         cause;
+    xlen_t              tval;
+    mem_size_e          size;
+    logic               atomic;
+    amo_op_e            amo;
+    rob_id_t            rob;
+    preg_t              pdst;
+    logic               pdst_valid;
+  } store_stage_t;
+
+  store_stage_t sa0;
+  store_stage_t sa1;
+
+  // head unit state seen by both queues
+  typedef enum logic [1:0] {
+    HEAD_IDLE = 2'd0,
+    HEAD_REQUEST = 2'd1,
+    HEAD_WAIT = 2'd2,
+    HEAD_DONE = 2'd3
+  } head_state_e;
+
+  head_state_e head_state;
+  logic head_from_sq;
+  logic head_discard;
+  logic head_announced;
+  logic [LQ_IDX_W-1:0] head_lq;
+  logic head_error;
+  xlen_t head_value;
+  rob_id_t head_rob;
+  preg_t head_pdst;
+  logic head_pdst_valid;
+  logic head_consumed;
+  head_start_t head_start;
+  logic head_idle;
+
+  assign head_idle = (head_state == HEAD_IDLE);
+
+  paddr_t head_paddr;
+  mem_size_e head_size;
+  amo_op_e head_amo;
+  logic head_io;
+  xlen_t head_operand;
+  logic head_sc_fail;
+  logic atomic_start;
+  logic head_request;
+
+  // store address results
+  typedef struct packed {
+    sq_sta_t    write;
+    logic       fault;
+    exc_cause_e cause;
+    xlen_t      tval;
+    sq_id_t     sq;
+  } store_result_t;
+
+  store_result_t sa2;
+  logic sta_search_valid;
+  logic [PAGE_OFFSET_W-4:0] sta_key;
+  logic [7:0] sta_lanes;
+  logic [7:0] sta_hi_lanes;
+  logic sa2_live;
+  logic sa2_complete;
+
+  dgf_lsu_lq u_lq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (lsq_alloc.ld_valid),
+      .next_lq          (lsq_alloc.next_lq),
+      .lq_free          (lsq_alloc.lq_free),
+      .commit_load      (commit_load),
+      .head_valid       (commit.head_valid),
+      .head             (commit.head),
+      .kill_valid       (kill_valid),
+      .kill_lq          (branch.lq),
+      .flush            (flush.valid),
+      .fill             (fill),
+      .update           (lq_update),
+      .frontier         (frontier),
+      .sq_head          (sq_head),
+      .data_event       (data_event),
+      .data_event_sq    (data_event_sq),
+      .refill_valid     (dcache.refill_valid),
+      .refill_mshr      (dcache.refill_mshr),
+      .refill_error     (dcache.refill_error),
+      .walk_pending     (walk_pending),
+      .head_idle        (head_idle),
+      .head_answer      ((head_state == HEAD_DONE) && !head_from_sq && !head_discard),
+      .head_answer_error(head_error),
+      .head_answer_lq   (head_lq),
+      .replay           (replay),
+      .replay_take      (replay_take),
+      .search_valid     (sta_search_valid),
+      .search_key       (sta_key),
+      .search_lanes     (sta_lanes),
+      .search_hi_lanes  (sta_hi_lanes),
+      .search_sq        (sa2.sq),
+      .pipe_valid       (pipe_valid),
+      .pipe_lq          (pipe_lq),
+      .mark_report      (mark_report),
+      .mark_rob         (mark_rob),
+      .completing_lq    (completing_lq),
+      .completing_marked(completing_marked)
+  );
+
+  dgf_lsu_sq u_sq (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_valid         (lsq_alloc.st_valid),
+      .next_sq             (lsq_alloc.next_sq),
+      .sq_free             (lsq_alloc.sq_free),
+      .commit_store        (commit_store),
+      .head_valid          (commit.head_valid),
+      .head                (commit.head),
+      .kill_valid          (kill_valid),
+      .kill_sq             (branch.sq),
+      .flush               (flush.valid),
+      .sta                 (sta_write),
+      .std_valid           (std_valid),
+      .std_sq              (exec_std.uop.sq.idx),
+      .std_data            (std_data),
+      .std_rob             (exec_std.uop.rob),
+      .data_event          (data_event),
+      .data_event_sq       (data_event_sq),
+      .walk_pending        (walk_pending),
+      .retry_take          (retry_take),
+      .retry               (retry),
+      .split_hi_write      (split_hi_write),
+      .split_hi_owner      (sa1.sq.idx),
+      .split_hi_dw         (split_hi_dw),
+      .split_hi_fault      (split_hi_fault),
+      .split_hi_cause      (split_hi_cause),
+      .split_hi_io         (split_hi_io),
+      .split_hi_done       (split_hi_done),
+      .split_hi_faulted    (split_hi_faulted),
+      .split_hi_fault_cause(split_hi_fault_cause),
+      .split_hi_is_io      (split_hi_is_io),
+      .search_dw           (search_dw),
+      .search_lanes        (search_lanes),
+      .search_sq           (search_sq),
+      .search_match        (search_match),
+      .forward_match       (forward_match),
+      .forward_sq          (forward_sq),
+      .forward_lanes       (forward_lanes),
+      .forward_data        (forward_data),
+      .forward_std         (forward_std),
+      .forward_std_sq      (forward_std_sq),
+      .forward_atomic      (forward_atomic),
+      .forward_atomic_sq   (forward_atomic_sq),
+      .sq_head             (sq_head),
+      .frontier            (frontier),
+      .empty               (sq_empty),
+      .report_valid        (report_valid),
+      .report_rob          (report_rob),
+      .report_part         (report_part),
+      .report_taken        (report_taken),
+      .atomic              (atomic),
+      .atomic_take         (atomic_start),
+      .atomic_done         (atomic_done),
+      .atomic_sc_fail      (head_sc_fail),
+      .atomic_value        (atomic_value),
+      .store_valid         (dcache.store_valid),
+      .store_ready         (dcache.store_ready),
+      .store_paddr         (dcache.store_paddr),
+      .store_data          (dcache.store_data),
+      .store_mask          (dcache.store_mask),
+      .store_uncached      (dcache.store_uncached),
+      .store_id            (dcache.store_id),
+      .store_done          (dcache.store_done),
+      .store_done_id       (dcache.store_done_id),
+      .trace_valid         (trace.store_valid),
+      .trace_paddr         (trace.store_paddr),
+      .trace_data          (trace.store_data),
+      .trace_size          (trace.store_size)
+  );
+
+  logic load_done_valid;
+  rob_id_t load_done_rob;
+  uop_part_e load_done_part;
+  exc_t load_done_exc;
+  xlen_t load_done_tval;
+  logic load_done_replay;
+  logic wb_int;
+  logic wb_fp;
+  preg_t wb_pdst;
+  xlen_t wb_data;
+
+  dgf_lsu_load u_load (
+      .clk(clk),
+      .rst_n(rst_n),
+      .exec_ld(exec_ld),
+      .bypass_data(bypass_int),
+      .ls_priv(ls_priv),
+      .satp_mode(satp_mode),
+      .kill_valid(kill_valid),
+      .kill_lq(branch.lq),
+      .flush(flush.valid),
+      .replay(replay),
+      .replay_take(replay_take),
+      .atomic_pass((head_state == HEAD_DONE) && head_from_sq && !head_announced && !head_discard),
+      .atomic_rob(head_rob),
+      .atomic_pdst(head_pdst),
+      .atomic_pdst_valid(head_pdst_valid),
+      .atomic_word(head_size == SIZE_W),
+      .atomic_error(head_error),
+      .atomic_tval(XLEN'(head_paddr)),
+      .atomic_take(atomic_take),
+      .announce(wakeup.replay_announce),
+      .announce_pdst(wakeup.replay_pdst),
+      .announce_pdst_valid(wakeup.replay_pdst_valid),
+      .announce_fp(wakeup.replay_fp),
+      .tlb_valid(tlb_valid[0]),
+      .tlb_vpn(tlb_vpn[0]),
+      .tlb_hit(tlb_hit[0]),
+      .tlb_ppn(tlb_ppn[0]),
+      .tlb_page_fault(tlb_page_fault[0]),
+      .tlb_access_fault(tlb_access_fault[0]),
+      .tlb_io(tlb_io[0]),
+      .tlb_fault_taken(load_fault_taken),
+      .dc_valid(dcache.load_valid),
+      .dc_index(dcache.load_index),
+      .dc_id(dcache.load_id),
+      .dc_pc_hash(dcache.load_pc_hash),
+      .dc_ptag(dcache.load_ptag),
+      .dc_kill(dcache.load_kill),
+      .dc_hit(dcache.load_hit),
+      .dc_miss(dcache.load_miss),
+      .dc_nack(dcache.load_nack),
+      .dc_mshr(dcache.load_mshr),
+      .dc_data(dcache.load_data),
+      .search_dw(search_dw),
+      .search_lanes(search_lanes),
+      .search_sq(search_sq),
+      .search_match(search_match),
+      .forward_match(forward_match),
+      .forward_sq(forward_sq),
+      .forward_lanes(forward_lanes),
+      .forward_data(forward_data),
+      .forward_std(forward_std),
+      .forward_std_sq(forward_std_sq),
+      .forward_atomic(forward_atomic),
+      .forward_atomic_sq(forward_atomic_sq),
+      .frontier(frontier),
+      .sq_head(sq_head),
+      .head_valid(commit.head_valid),
+      .head(commit.head),
+      .head_idle(head_idle),
+      .fill(fill),
+      .update(lq_update),
+      .pipe_valid(pipe_valid),
+      .pipe_lq(pipe_lq),
+      .completing_lq(completing_lq),
+      .completing_marked(completing_marked),
+      .head_start(head_start),
+      .head_data(head_value),
+      .head_consumed(head_consumed),
+      .atomic_done(atomic_done),
+      .load_cancel(wakeup.load_cancel),
+      .load_cancel_pdst(wakeup.load_cancel_pdst),
+      .load_cancel_fp(wakeup.load_cancel_fp),
+      .wb_int(wb_int),
+      .wb_fp(wb_fp),
+      .wb_pdst(wb_pdst),
+      .wb_data(wb_data),
+      .done_valid(load_done_valid),
+      .done_rob(load_done_rob),
+      .done_part(load_done_part),
+      .done_exc(load_done_exc),
+      .done_tval(load_done_tval),
+      .done_replay(load_done_replay)
+  );
+
+  assign wb_ld.valid    = wb_int;
+  assign wb_ld.pdst     = wb_pdst;
+  assign wb_ld.data     = wb_data;
+  assign wb_ld_fp.valid = wb_fp;
+  assign wb_ld_fp.pdst  = wb_pdst;
+  assign wb_ld_fp.data  = wb_data;
+
+  // store data
+  function automatic logic store_dies(sq_id_t id, logic kill_now, sq_id_t kill_id, logic flush_now);
+    return flush_now || (kill_now && !sq_older(id, kill_id));
+  endfunction
+
+  assign std_data = !exec_std.src2_bypass ? exec_std.src2 :
+      exec_std.uop.psrc2_fp ? bypass_fp : bypass_int;
+  assign std_valid = exec_std.valid && !store_dies(
+      exec_std.uop.sq, kill_valid, branch.sq, flush.valid
+  );
+
+  xlen_t sta_base;
+  xlen_t sta_sum;
+
+  assign sta_base = exec_sta.src1_bypass ? bypass_int : exec_sta.src1;
+  assign sta_sum = sta_base + {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
+
+
+  assign retry_take = !exec_sta.valid && retry.valid && !flush.valid;
+
+  always_comb begin
+    sa0 = '0;
+    if (exec_sta.valid) begin
+      sa0.valid      = 1'b1;
+      sa0.pass       = SPASS_NORMAL;
+      sa0.sq         = exec_sta.uop.sq;
+      sa0.vaddr      = sta_sum[VADDR_W-1:0];
+      sa0.tval       = sta_sum;
+      sa0.size       = exec_sta.uop.f.mem_size;
+      sa0.atomic     = (exec_sta.uop.f.fu == FU_AMO);
+      sa0.amo        = amo_op_e'(exec_sta.uop.f.op[3:0]);
+      sa0.rob        = exec_sta.uop.rob;
+      sa0.pdst       = exec_sta.uop.pdst;
+      sa0.pdst_valid = exec_sta.uop.pdst_valid;
+      // the range of the full sum is checked in SA1, off the adder's path
+      sa0.bad        = sa0.atomic && misaligned(sta_sum[2:0], sa0.size);
+      sa0.cause      = EXC_STORE_MISALIGNED;
+    end else if (retry_take) begin
+      sa0.valid      = 1'b1;
+      sa0.pass       = retry.pass;
+      sa0.sq.idx     = retry.sq;
+      sa0.sq.wrap    = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
+      sa0.vaddr      = retry.vaddr;
+      sa0.tval       = vaddr_sext('{invalid: 1'b0, addr: retry.vaddr});
+      sa0.size       = retry.size;
+      sa0.atomic     = retry.atomic;
+      sa0.amo        = retry.amo;
+      sa0.rob        = retry.rob;
+      sa0.pdst       = retry.pdst;
+      sa0.pdst_valid = retry.pdst_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sa1.valid <= 1'b0;
+    else sa1.valid <= sa0.valid && !store_dies(sa0.sq, kill_valid, branch.sq, flush.valid);
+    sa1[$bits(store_stage_t)-2:0] <= sa0[$bits(store_stage_t)-2:0];
+  end
+
+  // SA1
+  logic sa1_live;
+  logic sa1_misaligned;
+  logic sa1_split;
+  logic sa1_at_head;
+  logic [VADDR_W-1:0] sa1_access;
+  logic [VADDR_W-1:0] sa1_hi;
+  xlen_t sa1_hi_tval;
+  paddr_t sa1_paddr;
+  sq_sta_t sa1_result;
+  logic sa1_fault;
+  exc_cause_e sa1_cause;
+  xlen_t sa1_tval;
+
+  logic sa1_bad;
+
+  assign sa1_bad = sa1.bad || ((sa1.pass == SPASS_NORMAL) && out_of_range(
+      sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
+  ));
+  assign sa1_live = sa1.valid && !store_dies(sa1.sq, kill_valid, branch.sq, flush.valid);
+  assign sa1_misaligned = misaligned(sa1.vaddr[2:0], sa1.size);
+  assign sa1_split = crosses(sa1.vaddr[2:0], sa1.size);
+  assign sa1_at_head = (sa1.pass == SPASS_DIRTY) || (sa1.pass == SPASS_SPLIT_HI) ||
+      (sa1.pass == SPASS_SPLIT_LO);
+  assign sa1_hi = {sa1.vaddr[VADDR_W-1:3] + VDW_W'(1), 3'b000};
+  assign sa1_hi_tval = (sa1_hi[PAGE_OFFSET_W-1:3] == '0) ? vaddr_sext(
+      '{invalid: 1'b0, addr: sa1_hi}
+  ) : vaddr_sext(
+      '{invalid: 1'b0, addr: sa1.vaddr}
+  );
+  assign sa1_access = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi : sa1.vaddr;
+  assign sa1_paddr = {tlb_ppn[1], sa1_access[PAGE_OFFSET_W-1:0]};
+
+  assign tlb_valid[1] = sa1.valid && !sa1_bad &&
+      !(sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY));
+  assign tlb_vpn[1] = sa1_access[VADDR_W-1:PAGE_OFFSET_W];
+  assign tlb_dirty = {sa1_at_head, 1'b0};
+
+  always_comb begin
+    logic wait_here;
+    sa1_result            = '0;
+    sa1_result.valid      = sa1_live;
+    sa1_result.sq         = sa1.sq.idx;
+    sa1_result.pass       = sa1.pass;
+    sa1_result.wait_kind  = STA_NONE;
+    sa1_result.addr       = sa1.vaddr;
+    sa1_result.size       = sa1.size;
+    sa1_result.atomic     = sa1.atomic;
+    sa1_result.amo        = sa1.amo;
+    sa1_result.rob        = sa1.rob;
+    sa1_result.pdst       = sa1.pdst;
+    sa1_result.pdst_valid = sa1.pdst_valid;
+    sa1_result.io         = tlb_io[1];
+    sa1_fault             = 1'b0;
+    sa1_cause             = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+    sa1_tval              = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi_tval : sa1.tval;
+    wait_here             = (sa1.pass == SPASS_SPLIT_HI) || (sa1.pass == SPASS_SPLIT_LO);
+    if (sa1_bad) begin
+      sa1_fault = 1'b1;
+      sa1_cause = sa1.bad ? sa1.cause :
+          translating(ls_priv, satp_mode) ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+    end else if (sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY)) begin
+      sa1_result.wait_kind = STA_SPLIT;
+    end else if (!tlb_hit[1]) begin
+      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_TLB;
+    end else if (tlb_page_fault[1] || tlb_access_fault[1]) begin
+      sa1_fault = 1'b1;
+    end else if (tlb_dirty_needed[1]) begin
+      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_DIRTY;
+    end else if (tlb_io[1] && (sa1.atomic || sa1_misaligned)) begin
+      sa1_fault = 1'b1;
+      sa1_cause = EXC_STORE_ACCESS;
+    end else if (sa1.pass == SPASS_SPLIT_HI) begin
+      sa1_result.wait_kind = STA_SPLIT;
+    end else if (sa1.pass == SPASS_SPLIT_LO && split_hi_done && split_hi_faulted) begin
+      sa1_fault = 1'b1;
+      sa1_cause = split_hi_fault_cause;
+      sa1_tval  = sa1_hi_tval;
+    end else if (sa1.pass == SPASS_SPLIT_LO && (tlb_io[1] || split_hi_is_io)) begin
+      sa1_fault = 1'b1;
+      sa1_cause = EXC_STORE_ACCESS;
+      sa1_tval  = tlb_io[1] ? sa1.tval : sa1_hi_tval;
+    end else begin
+      sa1_result.done = 1'b1;
+      sa1_result.addr = VADDR_W'(sa1_paddr);
+    end
+    if (sa1_fault) sa1_result.wait_kind = STA_NONE;
+  end
+
+  assign store_fault_taken = sa1_live && !sa1_bad && tlb_valid[1] && tlb_hit[1] &&
+      (tlb_page_fault[1] || tlb_access_fault[1]);
+
+  // upper half of a split store
+  assign split_hi_write = sa1_live && (sa1.pass == SPASS_SPLIT_HI) && !sa1_bad && tlb_hit[1] &&
+      !tlb_dirty_needed[1];
+  assign split_hi_dw = sa1_paddr[PADDR_W-1:3];
+  assign split_hi_fault = tlb_page_fault[1] || tlb_access_fault[1];
+  assign split_hi_cause = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+  assign split_hi_io = tlb_io[1];
+
+  // SA2
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sa2.write.valid <= 1'b0;
+    else sa2.write.valid <= sa1_result.valid;
+    sa2.write[$bits(sq_sta_t)-2:0] <= sa1_result[$bits(sq_sta_t)-2:0];
+    sa2.fault <= sa1_fault;
+    sa2.cause <= sa1_cause;
+    sa2.tval  <= sa1_tval;
+    sa2.sq    <= sa1.sq;
+  end
+
+  assign sa2_live = sa2.write.valid && !store_dies(sa2.sq, kill_valid, branch.sq, flush.valid);
+  assign sta_key = sa2.write.addr[PAGE_OFFSET_W-1:3];
+  assign sta_lanes = access_lanes(sa2.write.addr[2:0], sa2.write.size, 1'b0);
+  assign sta_hi_lanes = (sa2.write.pass == SPASS_SPLIT_LO) ? access_lanes(
+      sa2.write.addr[2:0], sa2.write.size, 1'b1
+  ) : 8'h00;
+  assign sta_search_valid = sa2_live && sa2.write.done;
+  assign sa2_complete = sa2_live && (sa2.fault || (sa2.write.done && !sa2.write.atomic));
+
+  always_comb begin
+    sta_write        = sa2.write;
+    sta_write.valid  = sa2_live;
+    sta_write.report = sa2_complete && mark_report;
+  end
+
+  // completions: a load to refetch first, then the address pass, then owed reports
+  logic report_on_st;
+  logic report_on_ld;
+
+  assign report_on_st = report_valid && !mark_report && !sa2_complete;
+  assign report_on_ld = report_valid && !report_on_st && !load_done_valid;
+  assign report_taken = report_on_st || report_on_ld;
+
+  always_comb begin
+    done_st.valid  = 1'b0;
+    done_st.rob    = report_rob;
+    done_st.part   = report_part;
+    done_st.exc    = '{valid: 1'b0, cause: EXC_STORE_ACCESS};
+    done_st.tval   = '0;
+    done_st.fflags = '0;
+    done_st.replay = 1'b0;
+    done_st.taken  = 1'b0;
+    if (mark_report) begin
+      done_st.valid  = 1'b1;
+      done_st.rob    = mark_rob;
+      done_st.part   = UOP_MAIN;
+      done_st.replay = 1'b1;
+    end else if (sa2_complete) begin
+      done_st.valid = 1'b1;
+      done_st.rob   = sa2.write.rob;
+      done_st.part  = UOP_STA;
+      done_st.exc   = '{valid: sa2.fault, cause: sa2.cause};
+      done_st.tval  = sa2.tval;
+    end else if (report_on_st) begin
+      done_st.valid = 1'b1;
+    end
+  end
+
+  always_comb begin
+    done_ld.valid  = load_done_valid || report_on_ld;
+    done_ld.rob    = load_done_valid ? load_done_rob : report_rob;
+    done_ld.part   = load_done_valid ? load_done_part : report_part;
+    done_ld.exc    = load_done_valid ? load_done_exc : '{valid: 1'b0, cause: EXC_LOAD_ACCESS};
+    done_ld.tval   = load_done_tval;
+    done_ld.fflags = '0;
+    done_ld.replay = load_done_valid && load_done_replay;
+    done_ld.taken  = 1'b0;
+  end
+
+  // head unit: io loads, lr, sc and amos at the rob head
+
+  assign atomic_start = atomic.valid && head_idle && !head_start.valid && !flush.valid;
+  assign head_request = (head_state == HEAD_REQUEST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_state     <= HEAD_IDLE;
+      head_discard   <= 1'b0;
+      head_announced <= 1'b0;
+    end else begin
+      unique case (head_state)
+        HEAD_IDLE: begin
+          head_discard   <= 1'b0;
+          head_announced <= 1'b0;
+          if (head_start.valid || atomic_start) head_state <= HEAD_REQUEST;
+        end
+        HEAD_REQUEST: begin
+          if (dcache.head_ready) head_state <= HEAD_WAIT;
+          if (flush.valid) head_discard <= 1'b1;
+        end
+        HEAD_WAIT: begin
+          if (dcache.head_resp_valid) begin
+            head_state <= (head_discard || flush.valid) ? HEAD_IDLE : HEAD_DONE;
+          end else if (flush.valid) begin
+            head_discard <= 1'b1;
+          end
+        end
+        default: begin
+          if (atomic_take) head_announced <= 1'b1;
+          if (head_consumed || flush.valid) head_state <= HEAD_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_idle && head_start.valid) begin
+      head_from_sq    <= 1'b0;
+      head_lq         <= head_start.lq;
+      head_paddr      <= head_start.paddr;
+      head_size       <= head_start.size;
+      head_amo        <= AMO_LR;
+      head_io         <= !head_start.lr;
+      head_operand    <= '0;
+      head_pdst_valid <= 1'b0;
+    end else if (atomic_start) begin
+      head_from_sq    <= 1'b1;
+      head_paddr      <= atomic.paddr;
+      head_size       <= atomic.size;
+      head_amo        <= atomic.amo;
+      head_io         <= 1'b0;
+      head_operand    <= atomic.data;
+      head_rob        <= atomic.rob;
+      head_pdst       <= atomic.pdst;
+      head_pdst_valid <= atomic.pdst_valid;
+    end
+    if ((head_state == HEAD_WAIT) && dcache.head_resp_valid) begin
+      head_error   <= dcache.head_resp_error;
+      head_sc_fail <= dcache.head_resp_sc_fail;
+      if (head_amo == AMO_SC) head_value <= XLEN'(dcache.head_resp_sc_fail);
+      else head_value <= dcache.head_resp_data;
+
+    end
+  end
+
+  // the value an atomic leaves in memory, for the trace at its commit
+  always_ff @(posedge clk) begin
+    if ((head_state == HEAD_DONE) && head_from_sq) begin
+      atomic_value <= (head_amo == AMO_SC) ? head_operand :
+          amo_result(head_amo, head_size == SIZE_W, head_value, head_operand);
+    end
+  end
+
+  assign dcache.head_valid        = head_request;
+  assign dcache.head_io_load      = head_io;
+  assign dcache.head_amo          = head_amo;
+  assign dcache.head_word         = (head_size == SIZE_W);
+  assign dcache.head_paddr        = head_paddr;
+  assign dcache.head_size         = head_size;
+  assign dcache.head_data         = head_operand;
+  assign dcache.clear_reservation = fence.clear_reservation;
+
+  // side effects hold interrupts off until the macro-op commits
+  logic side_effect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush.valid) side_effect <= 1'b0;
+    else if ((head_idle && head_start.valid && !head_start.lr) || atomic_start ||
+             (retry_take && (retry.pass != SPASS_RETRY)))
+      side_effect <= 1'b1;
+    else if (commit.valid[0]) side_effect <= 1'b0;
+  end
+
+  assign fence.side_effect_pending = side_effect;
+  assign fence.sq_empty = sq_empty;
+
+  // events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.dtlb_miss   <= 1'b0;
+      events.load_replay <= 1'b0;
+    end else begin
+      events.dtlb_miss   <= miss_launch;
+      events.load_replay <= replay_take;
+    end
+  end
+
+endmodule

@@ -1,0 +1,346 @@
+module dgf_lsu_lq
+  import dgf_pkg::*;
+  import dgf_lsu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // allocation
+    input  logic   [RENAME_WIDTH-1:0] alloc_valid,
+    output lq_id_t [RENAME_WIDTH-1:0] next_lq,
+    output logic   [      LQ_IDX_W:0] lq_free,
+
+    // commit and kill
+    input logic    [COMMIT_WIDTH-1:0] commit_load,
+    input logic                       head_valid,
+    input rob_id_t                    head,
+    input logic                       kill_valid,
+    input lq_id_t                     kill_lq,
+    input logic                       flush,
+
+    // writes from the load pipe
+    input lq_fill_t         fill,
+    input lq_update_t [1:0] update,
+
+    // wake events
+    input sq_id_t                 frontier,
+    input sq_id_t                 sq_head,
+    input logic                   data_event,
+    input logic   [ SQ_IDX_W-1:0] data_event_sq,
+    input logic                   refill_valid,
+    input logic   [DC_MSHR_W-1:0] refill_mshr,
+    input logic                   refill_error,
+    input logic                   walk_pending,
+    input logic                   head_idle,
+    input logic                   head_answer,
+    input logic                   head_answer_error,
+    input logic   [ LQ_IDX_W-1:0] head_answer_lq,
+
+    // replay
+    output lq_replay_t replay,
+    input  logic       replay_take,
+
+    // search by a store address
+    input  logic                                      search_valid,
+    input  logic    [PAGE_OFFSET_W-4:0]               search_key,
+    input  logic    [              7:0]               search_lanes,
+    input  logic    [              7:0]               search_hi_lanes,
+    input  sq_id_t                                    search_sq,
+    input  logic    [              2:0]               pipe_valid,
+    input  logic    [              2:0][LQ_IDX_W-1:0] pipe_lq,
+    output logic                                      mark_report,
+    output rob_id_t                                   mark_rob,
+    input  logic    [     LQ_IDX_W-1:0]               completing_lq,
+    output logic                                      completing_marked
+);
+
+  typedef logic [LQ_IDX_W-1:0] lq_idx_t;
+
+  // entry state
+  logic       [LQ_DEPTH-1:0]             valid;
+  lq_state_e  [LQ_DEPTH-1:0]             state;
+  load_wait_e [LQ_DEPTH-1:0]             reason;
+  logic       [LQ_DEPTH-1:0][SQ_IDX_W:0] wait_tag;
+  logic       [LQ_DEPTH-1:0]             head_op;
+  logic       [LQ_DEPTH-1:0]             split;
+  logic       [LQ_DEPTH-1:0]             phase;
+  logic       [LQ_DEPTH-1:0]             head_data;
+  logic       [LQ_DEPTH-1:0]             bus_error;
+  logic       [LQ_DEPTH-1:0]             mark;
+  logic       [LQ_DEPTH-1:0]             has_addr;
+
+  // entry contents
+  logic       [ VADDR_W-1:0]             vaddr         [LQ_DEPTH];
+  mem_size_e                             size          [LQ_DEPTH];
+  logic       [LQ_DEPTH-1:0]             unsigned_load;
+  logic       [LQ_DEPTH-1:0]             lr;
+  preg_t                                 pdst          [LQ_DEPTH];
+  logic       [LQ_DEPTH-1:0]             pdst_valid;
+  logic       [LQ_DEPTH-1:0]             pdst_fp;
+  rob_id_t                               rob           [LQ_DEPTH];
+  sq_id_t                                sq            [LQ_DEPTH];
+
+  lq_id_t                                head_id;
+  lq_id_t                                tail_id;
+
+  function automatic logic [LQ_DEPTH-1:0] lowest_one(logic [LQ_DEPTH-1:0] bits);
+    return bits & (~bits + LQ_DEPTH'(1));
+  endfunction
+
+  function automatic logic [LQ_DEPTH-1:0] first_from(logic [LQ_DEPTH-1:0] bits, lq_idx_t start);
+    logic [LQ_DEPTH-1:0] upper;
+    for (int e = 0; e < LQ_DEPTH; e++) upper[e] = bits[e] && (e >= int'(start));
+    return (|upper) ? lowest_one(upper) : lowest_one(bits);
+  endfunction
+
+  function automatic lq_idx_t encode(logic [LQ_DEPTH-1:0] onehot);
+    lq_idx_t index;
+    index = '0;
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      if (onehot[e]) index = index | lq_idx_t'(e);
+    end
+    return index;
+  endfunction
+
+  // pointers
+  logic [2:0] alloc_count;
+  logic [2:0] commit_count;
+  lq_id_t head_next;
+  lq_id_t tail_next;
+  logic [LQ_DEPTH-1:0] allocated;
+  logic [LQ_DEPTH-1:0] killed;
+  logic [LQ_DEPTH-1:0] released;
+  logic [LQ_IDX_W:0] count_next;
+
+  always_comb begin
+    alloc_count  = '0;
+    commit_count = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) alloc_count = alloc_count + 3'(alloc_valid[k]);
+    for (int k = 0; k < COMMIT_WIDTH; k++) commit_count = commit_count + 3'(commit_load[k]);
+    head_next = lq_add(head_id, commit_count);
+    released  = lq_span(head_id, head_next);
+    killed    = '0;
+    allocated = '0;
+    if (flush) begin
+      killed    = lq_span(head_next, tail_id);
+      tail_next = head_next;
+    end else if (kill_valid) begin
+      killed    = lq_span(kill_lq, tail_id);
+      tail_next = kill_lq;
+    end else begin
+      tail_next = lq_add(tail_id, alloc_count);
+      allocated = lq_span(tail_id, tail_next);
+    end
+    if (tail_next.wrap == head_next.wrap) begin
+      count_next = (LQ_IDX_W + 1)'(tail_next.idx) - (LQ_IDX_W + 1)'(head_next.idx);
+    end else begin
+      count_next = (LQ_IDX_W + 1)'(LQ_DEPTH) + (LQ_IDX_W + 1)'(tail_next.idx) -
+          (LQ_IDX_W + 1)'(head_next.idx);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_id <= '0;
+      tail_id <= '0;
+      lq_free <= (LQ_IDX_W + 1)'(LQ_DEPTH);
+      for (int k = 0; k < RENAME_WIDTH; k++) next_lq[k] <= lq_add('0, 3'(k));
+    end else begin
+      head_id <= head_next;
+      tail_id <= tail_next;
+      lq_free <= (LQ_IDX_W + 1)'(LQ_DEPTH) - count_next;
+      for (int k = 0; k < RENAME_WIDTH; k++) next_lq[k] <= lq_add(tail_next, 3'(k));
+    end
+  end
+
+  // wake conditions
+  logic [LQ_DEPTH-1:0] wakes;
+  logic at_head;
+
+  assign at_head = head_valid && (head == rob[head_id.idx]);
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      case (reason[e])
+        WAIT_STA:    wakes[e] = !sq_older(frontier, sq[e]);
+        WAIT_STD: begin
+          wakes[e] = (data_event && (data_event_sq == wait_tag[e][SQ_IDX_W-1:0])) ||
+              sq_older(sq_id_t'(wait_tag[e]), sq_head);
+        end
+        WAIT_ATOMIC: wakes[e] = sq_older(sq_id_t'(wait_tag[e]), sq_head);
+        WAIT_FILL:   wakes[e] = refill_valid && (refill_mshr == wait_tag[e][DC_MSHR_W-1:0]);
+        WAIT_TLB:    wakes[e] = !walk_pending;
+        // only the oldest load can be the oldest macro-op
+        WAIT_HEAD: begin
+          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head &&
+              (split[e] || ((sq_head == sq[e]) && head_idle));
+        end
+        default:     wakes[e] = head_answer && (head_answer_lq == lq_idx_t'(e));
+      endcase
+      wakes[e] = wakes[e] && (state[e] == LQ_SLEEP);
+    end
+  end
+
+  // replay select, oldest first; the load pipe drops a pick that a kill takes
+
+  logic [LQ_DEPTH-1:0] ready_mask;
+  logic [LQ_DEPTH-1:0] replay_pick;
+  lq_idx_t replay_index;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      ready_mask[e] = valid[e] && (state[e] == LQ_READY);
+    end
+    replay_pick  = first_from(ready_mask, head_id.idx);
+    replay_index = encode(replay_pick);
+  end
+
+  always_comb begin
+    lq_idx_t r;
+    r                    = replay_index;
+    replay.valid         = |replay_pick;
+    replay.lq.idx        = r;
+    replay.lq.wrap       = (r >= head_id.idx) ? head_id.wrap : !head_id.wrap;
+    replay.vaddr         = vaddr[r];
+    replay.size          = size[r];
+    replay.unsigned_load = unsigned_load[r];
+    replay.lr            = lr[r];
+    replay.pdst          = pdst[r];
+    replay.pdst_valid    = pdst_valid[r];
+    replay.pdst_fp       = pdst_fp[r];
+    replay.rob           = rob[r];
+    replay.sq            = sq[r];
+    if (bus_error[r]) replay.pass = PASS_FAULT;
+    else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
+    else if (split[r]) replay.pass = phase[r] ? PASS_SPLIT_HI : PASS_SPLIT_LO;
+    else replay.pass = PASS_NORMAL;
+    replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r]) ||
+                                     replay.pass == PASS_SPLIT_HI ||
+                                     replay.pass == PASS_HEAD_DATA);
+  end
+
+  // complete loads, as commit expects them
+  logic [LQ_DEPTH-1:0] done_mask;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) done_mask[e] = (state[e] == LQ_DONE);
+  end
+
+  // search by a store address: younger loads that already have their bytes
+  logic [LQ_DEPTH-1:0] hit;
+  logic [LQ_DEPTH-1:0] in_pipe;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      logic same;
+      in_pipe[e] = 1'b0;
+      for (int s = 0; s < 3; s++) begin
+        in_pipe[e] = in_pipe[e] || (pipe_valid[s] && (pipe_lq[s] == lq_idx_t'(e)));
+      end
+      // the page number is not compared: a match in another page costs only a refetch
+      same = (vaddr[e][PAGE_OFFSET_W-1:3] == search_key) &&
+          |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_lanes);
+      same = same || ((vaddr[e][PAGE_OFFSET_W-1:3] == search_key + 9'd1) &&
+                      |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_hi_lanes));
+      hit[e] = search_valid && valid[e] && has_addr[e] && !split[e] && same &&
+          sq_older(search_sq, sq[e]) && (done_mask[e] || in_pipe[e]);
+    end
+  end
+
+  always_comb begin
+    logic [LQ_DEPTH-1:0] done_hit;
+    logic [LQ_DEPTH-1:0] oldest;
+    for (int e = 0; e < LQ_DEPTH; e++) done_hit[e] = hit[e] && done_mask[e];
+    oldest      = first_from(done_hit, head_id.idx);
+    mark_report = |done_hit;
+    mark_rob    = rob[encode(oldest)];
+  end
+
+  assign completing_marked = mark[completing_lq] || hit[completing_lq];
+
+  // pass results; DC2 and DC3 never end the same load in one cycle
+  logic       [LQ_DEPTH-1:0] updated;
+  lq_update_t [LQ_DEPTH-1:0] written;
+
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      updated[e] = 1'b0;
+      written[e] = update[0];
+      for (int u = 0; u < 2; u++) begin
+        if (update[u].valid && (update[u].lq == lq_idx_t'(e))) begin
+          updated[e] = 1'b1;
+          written[e] = update[u];
+        end
+      end
+    end
+  end
+
+  // entry state updates
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      if (!rst_n) begin
+        valid[e] <= 1'b0;
+      end else if (allocated[e]) begin
+        valid[e]     <= 1'b1;
+        state[e]     <= LQ_IDLE;
+        reason[e]    <= WAIT_STA;
+        head_op[e]   <= 1'b0;
+        split[e]     <= 1'b0;
+        phase[e]     <= 1'b0;
+        head_data[e] <= 1'b0;
+        bus_error[e] <= 1'b0;
+        mark[e]      <= 1'b0;
+        has_addr[e]  <= 1'b0;
+      end else if (killed[e] || released[e]) begin
+        valid[e] <= 1'b0;
+      end else begin
+        if (fill.valid && (fill.lq == lq_idx_t'(e))) has_addr[e] <= 1'b1;
+        if (hit[e]) mark[e] <= 1'b1;
+
+        if (updated[e]) begin
+          state[e]     <= written[e].state;
+          reason[e]    <= written[e].reason;
+          wait_tag[e]  <= written[e].wait_tag;
+          head_op[e]   <= written[e].head_op;
+          split[e]     <= written[e].split;
+          phase[e]     <= written[e].phase;
+          head_data[e] <= 1'b0;
+          if (written[e].clear_mark) mark[e] <= 1'b0;
+          // a fill that lands as the miss is reported wakes the load at once
+          if (written[e].state == LQ_SLEEP && written[e].reason == WAIT_FILL && refill_valid &&
+              refill_mshr == written[e].wait_tag[DC_MSHR_W-1:0]) begin
+            state[e] <= LQ_READY;
+            if (refill_error) bus_error[e] <= 1'b1;
+          end
+        end else if (replay_take && replay_pick[e]) begin
+          state[e] <= LQ_PIPE;
+        end else if (wakes[e]) begin
+          state[e] <= LQ_READY;
+          if (reason[e] == WAIT_FILL && refill_error) bus_error[e] <= 1'b1;
+          if (reason[e] == WAIT_HEAD_DATA) begin
+            if (head_answer_error) bus_error[e] <= 1'b1;
+            else head_data[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // entry contents, not reset
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      if (fill.valid && (fill.lq == lq_idx_t'(e))) begin
+        vaddr[e]         <= fill.vaddr;
+        size[e]          <= fill.size;
+        unsigned_load[e] <= fill.unsigned_load;
+        lr[e]            <= fill.lr;
+        pdst[e]          <= fill.pdst;
+        pdst_valid[e]    <= fill.pdst_valid;
+        pdst_fp[e]       <= fill.pdst_fp;
+        rob[e]           <= fill.rob;
+        sq[e]            <= fill.sq;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,708 @@
+module dgf_lsu_sq
+  import dgf_pkg::*;
+  import dgf_lsu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // allocation
+    input  logic   [RENAME_WIDTH-1:0] alloc_valid,
+    output sq_id_t [RENAME_WIDTH-1:0] next_sq,
+    output logic   [      SQ_IDX_W:0] sq_free,
+
+    // commit and kill
+    input logic    [COMMIT_WIDTH-1:0] commit_store,
+    input logic                       head_valid,
+    input rob_id_t                    head,
+    input logic                       kill_valid,
+    input sq_id_t                     kill_sq,
+    input logic                       flush,
+
+    // address and data passes
+    input  sq_sta_t                sta,
+    input  logic                   std_valid,
+    input  logic    [SQ_IDX_W-1:0] std_sq,
+    input  xlen_t                  std_data,
+    input  rob_id_t                std_rob,
+    output logic                   data_event,
+    output logic    [SQ_IDX_W-1:0] data_event_sq,
+
+    // retried store passes
+    input  logic      walk_pending,
+    input  logic      retry_take,
+    output sq_retry_t retry,
+
+    // split store upper half
+    input  logic                      split_hi_write,
+    input  logic       [SQ_IDX_W-1:0] split_hi_owner,
+    input  logic       [    DW_W-1:0] split_hi_dw,
+    input  logic                      split_hi_fault,
+    input  exc_cause_e                split_hi_cause,
+    input  logic                      split_hi_io,
+    output logic                      split_hi_done,
+    output logic                      split_hi_faulted,
+    output exc_cause_e                split_hi_fault_cause,
+    output logic                      split_hi_is_io,
+
+    // load search in DC1
+    input  logic   [    DW_W-1:0]      search_dw,
+    input  logic   [         7:0]      search_lanes,
+    input  sq_id_t                     search_sq,
+    output logic   [SQ_DEPTH-1:0][7:0] search_match,
+
+    // forwarding in DC2
+    input  logic   [SQ_DEPTH-1:0][7:0] forward_match,
+    input  logic   [SQ_IDX_W-1:0]      forward_sq,
+    output logic   [         7:0]      forward_lanes,
+    output xlen_t                      forward_data,
+    output logic                       forward_std,
+    output sq_id_t                     forward_std_sq,
+    output logic                       forward_atomic,
+    output sq_id_t                     forward_atomic_sq,
+
+    // ordering state
+    output sq_id_t sq_head,
+    output sq_id_t frontier,
+    output logic   empty,
+
+    // completions owed to the rob
+    output logic      report_valid,
+    output rob_id_t   report_rob,
+    output uop_part_e report_part,
+    input  logic      report_taken,
+
+    // atomics at the head
+    output sq_atomic_t atomic,
+    input  logic       atomic_take,
+    input  logic       atomic_done,
+    input  logic       atomic_sc_fail,
+    input  xlen_t      atomic_value,
+
+    // store drain
+    output logic                 store_valid,
+    input  logic                 store_ready,
+    output logic  [ PADDR_W-1:3] store_paddr,
+    output xlen_t                store_data,
+    output logic  [         7:0] store_mask,
+    output logic                 store_uncached,
+    output logic  [SQ_IDX_W-1:0] store_id,
+    input  logic                 store_done,
+    input  logic  [SQ_IDX_W-1:0] store_done_id,
+
+    // trace of committed writes
+    output logic  [COMMIT_WIDTH-1:0]              trace_valid,
+    output logic  [COMMIT_WIDTH-1:0][PADDR_W-1:0] trace_paddr,
+    output xlen_t [COMMIT_WIDTH-1:0]              trace_data,
+    output logic  [COMMIT_WIDTH-1:0][        3:0] trace_size
+);
+
+  typedef logic [SQ_IDX_W-1:0] sq_idx_t;
+
+  // entry state
+  logic      [SQ_DEPTH-1:0] valid;
+  logic      [SQ_DEPTH-1:0] offset_known;
+  logic      [SQ_DEPTH-1:0] addr_valid;
+  sta_wait_e [SQ_DEPTH-1:0] sta_wait;
+  logic      [SQ_DEPTH-1:0] sta_busy;
+  logic      [SQ_DEPTH-1:0] sta_report;
+  logic      [SQ_DEPTH-1:0] data_valid;
+  logic      [SQ_DEPTH-1:0] fixup;
+  logic      [SQ_DEPTH-1:0] std_report;
+  logic      [SQ_DEPTH-1:0] is_atomic;
+  logic      [SQ_DEPTH-1:0] is_io;
+  logic      [SQ_DEPTH-1:0] is_split;
+  logic      [SQ_DEPTH-1:0] landed;
+  logic      [SQ_DEPTH-1:0] merged_next;
+  logic      [SQ_DEPTH-1:0] performed;
+  logic      [SQ_DEPTH-1:0] sc_failed;
+  logic      [SQ_DEPTH-1:0] atomic_busy;
+
+  // entry contents
+  logic      [ VADDR_W-1:0] addr         [SQ_DEPTH];
+  xlen_t                    data         [SQ_DEPTH];
+  mem_size_e                size         [SQ_DEPTH];
+  amo_op_e                  amo          [SQ_DEPTH];
+  rob_id_t                  rob          [SQ_DEPTH];
+  preg_t                    pdst         [SQ_DEPTH];
+  logic      [SQ_DEPTH-1:0] pdst_valid;
+
+  sq_id_t                   head_id;
+  sq_id_t                   commit_id;
+  sq_id_t                   drain_id;
+  sq_id_t                   tail_id;
+
+  // id of a live entry, from its index
+  function automatic sq_id_t entry_id(sq_idx_t index, sq_id_t from);
+    sq_id_t id;
+    id.idx  = index;
+    id.wrap = (index >= from.idx) ? from.wrap : !from.wrap;
+    return id;
+  endfunction
+
+  function automatic logic [SQ_DEPTH-1:0] lowest_one(logic [SQ_DEPTH-1:0] bits);
+    return bits & (~bits + SQ_DEPTH'(1));
+  endfunction
+
+  function automatic logic [SQ_DEPTH-1:0] highest_one(logic [SQ_DEPTH-1:0] bits);
+    logic [SQ_DEPTH-1:0] result;
+    logic seen;
+    result = '0;
+    seen   = 1'b0;
+    for (int e = SQ_DEPTH - 1; e >= 0; e--) begin
+      result[e] = bits[e] && !seen;
+      seen = seen || bits[e];
+    end
+    return result;
+  endfunction
+
+  function automatic sq_idx_t encode(logic [SQ_DEPTH-1:0] onehot);
+    sq_idx_t index;
+    index = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      if (onehot[e]) index = index | sq_idx_t'(e);
+    end
+    return index;
+  endfunction
+
+  // the first set bit at or after start, wrapping
+  function automatic logic [SQ_DEPTH-1:0] first_from(logic [SQ_DEPTH-1:0] bits, sq_idx_t start);
+    logic [SQ_DEPTH-1:0] upper;
+    upper = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) upper[e] = bits[e] && (e >= int'(start));
+    return (|upper) ? lowest_one(upper) : lowest_one(bits);
+  endfunction
+
+  // kill
+  logic [SQ_DEPTH-1:0] killed;
+  sq_id_t commit_next;
+  logic [2:0] commit_count;
+
+  always_comb begin
+    commit_count = '0;
+    for (int k = 0; k < COMMIT_WIDTH; k++) commit_count = commit_count + 3'(commit_store[k]);
+  end
+
+  assign commit_next = sq_add(commit_id, commit_count);
+
+  always_comb begin
+    killed = '0;
+    if (flush) killed = sq_span(commit_next, tail_id);
+    else if (kill_valid) killed = sq_span(kill_sq, tail_id);
+  end
+
+  // owed work of uncommitted entries stops at once on a kill; a flush takes them all, so
+  // the commits of this cycle need not be waited for
+  logic [SQ_DEPTH-1:0] stale;
+
+  assign stale = flush ? '1 : kill_valid ? sq_span(kill_sq, tail_id) : '0;
+
+  // allocation
+  logic [2:0] alloc_count;
+  logic [SQ_DEPTH-1:0] allocated;
+
+  always_comb begin
+    alloc_count = '0;
+    for (int k = 0; k < RENAME_WIDTH; k++) alloc_count = alloc_count + 3'(alloc_valid[k]);
+    allocated = sq_span(tail_id, sq_add(tail_id, alloc_count));
+    if (flush || kill_valid) allocated = '0;
+  end
+
+  // release at the head
+  logic [2:0] free_count;
+  logic [SQ_DEPTH-1:0] freed;
+
+  always_comb begin
+    logic stop;
+    free_count = '0;
+    freed = '0;
+    stop = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      sq_id_t id;
+      id = sq_add(head_id, 3'(k));
+      if (!stop && (id != commit_id) && landed[id.idx]) begin
+        free_count = free_count + 3'd1;
+        freed[id.idx] = 1'b1;
+      end else begin
+        stop = 1'b1;
+      end
+    end
+  end
+
+  // pointers
+  sq_id_t tail_next;
+  sq_id_t head_next;
+  logic [SQ_IDX_W:0] count_next;
+
+  always_comb begin
+    head_next = sq_add(head_id, free_count);
+    if (flush) tail_next = commit_next;
+    else if (kill_valid) tail_next = kill_sq;
+    else tail_next = sq_add(tail_id, alloc_count);
+    count_next = (SQ_IDX_W + 1)'(tail_next - head_next);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_id   <= '0;
+      commit_id <= '0;
+      tail_id   <= '0;
+      sq_free   <= (SQ_IDX_W + 1)'(SQ_DEPTH);
+      empty     <= 1'b1;
+      for (int k = 0; k < RENAME_WIDTH; k++) next_sq[k] <= sq_id_t'(k);
+    end else begin
+      head_id   <= head_next;
+      commit_id <= commit_next;
+      tail_id   <= tail_next;
+      sq_free   <= (SQ_IDX_W + 1)'(SQ_DEPTH) - count_next;
+      empty     <= (count_next == '0);
+      for (int k = 0; k < RENAME_WIDTH; k++) next_sq[k] <= sq_add(tail_next, 3'(k));
+    end
+  end
+
+  assign sq_head = head_id;
+
+  // shared read port: fix-ups first, then the drain
+  logic [SQ_DEPTH-1:0] fixup_pick;
+  logic fixup_now;
+  sq_idx_t read_index;
+  xlen_t read_data;
+
+  assign fixup_pick = lowest_one(fixup & valid);
+  assign fixup_now  = |fixup_pick;
+  assign read_index = fixup_now ? encode(fixup_pick) : drain_id.idx;
+  assign read_data  = data[read_index];
+
+  // data written now
+  logic std_rotated;
+
+  logic [2:0] std_offset;
+  xlen_t std_lanes_data;
+  xlen_t fixed_data;
+
+  assign std_rotated = offset_known[std_sq];
+  assign std_offset = addr[std_sq][2:0];
+  assign std_lanes_data = std_rotated ? rotate_left_bytes(std_data, std_offset) : std_data;
+  assign fixed_data = rotate_left_bytes(read_data, addr[read_index][2:0]);
+  assign data_event = (std_valid && std_rotated) || fixup_now;
+  assign data_event_sq = fixup_now ? read_index : std_sq;
+
+  // the drain
+  typedef struct packed {
+    logic            valid;
+    logic [DW_W-1:0] dw;
+    xlen_t           data;
+    logic [7:0]      lanes;
+    logic            io;
+    sq_idx_t         first;
+  } drain_t;
+
+  drain_t stage;
+  drain_t send;
+  logic send_free;
+  logic candidate;
+  logic candidate_atomic;
+  logic candidate_split;
+  logic candidate_merge;
+  logic stage_move;
+  logic stage_load;
+  logic [7:0] candidate_lanes;
+  logic [DW_W-1:0] candidate_dw;
+
+  // split store upper half
+  logic split_valid;
+  sq_idx_t split_owner;
+  logic [DW_W-1:0] split_dw;
+  logic split_fault;
+  exc_cause_e split_cause;
+  logic split_io;
+  logic split_lo_staged;
+  logic split_one_landed;
+
+  assign send_free = !send.valid || store_ready;
+  assign candidate = (drain_id != commit_id) && !fixup_now;
+  assign candidate_atomic = is_atomic[drain_id.idx];
+  assign candidate_split = is_split[drain_id.idx];
+  assign candidate_lanes = access_lanes(
+      addr[drain_id.idx][2:0], size[drain_id.idx], candidate_split && split_lo_staged
+  );
+  assign candidate_dw = (candidate_split && split_lo_staged) ? split_dw :
+      addr[drain_id.idx][PADDR_W-1:3];
+  assign candidate_merge = candidate && !candidate_atomic && !candidate_split && stage.valid &&
+      !stage.io && !is_io[drain_id.idx] && !merged_next[stage.first] &&
+      !is_split[stage.first] && (stage.dw == candidate_dw) &&
+      (drain_id.idx == sq_idx_t'(stage.first + 1'b1));
+  assign stage_move = stage.valid && send_free && !candidate_merge;
+  assign stage_load = candidate && !candidate_atomic && !candidate_merge &&
+      (!stage.valid || stage_move);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage.valid     <= 1'b0;
+      send.valid      <= 1'b0;
+      drain_id        <= '0;
+      split_lo_staged <= 1'b0;
+    end else begin
+      if (stage_move) send <= stage;
+      else if (send.valid && store_ready) send.valid <= 1'b0;
+
+      if (candidate_merge) begin
+        stage.data <= (stage.data & ~lane_bits(
+            candidate_lanes
+        )) | (read_data & lane_bits(
+            candidate_lanes
+        ));
+        stage.lanes <= stage.lanes | candidate_lanes;
+      end else if (stage_load) begin
+        stage.valid <= 1'b1;
+        stage.dw    <= candidate_dw;
+        stage.data  <= read_data;
+        stage.lanes <= candidate_lanes;
+        stage.io    <= is_io[drain_id.idx];
+        stage.first <= drain_id.idx;
+      end else if (stage_move) begin
+        stage.valid <= 1'b0;
+      end
+
+      // a split store takes the stage twice, lower half first
+      if (stage_load && candidate_split && !split_lo_staged) begin
+        split_lo_staged <= 1'b1;
+      end else begin
+        if (stage_load && candidate_split) split_lo_staged <= 1'b0;
+        if ((candidate && (candidate_atomic || candidate_merge)) ||
+            (stage_load && !(candidate_split && !split_lo_staged))) begin
+          drain_id <= sq_add(drain_id, 3'd1);
+        end
+      end
+    end
+  end
+
+  function automatic xlen_t lane_bits(logic [7:0] lanes);
+    xlen_t bits;
+    for (int b = 0; b < 8; b++) bits[b*8+:8] = {8{lanes[b]}};
+    return bits;
+  endfunction
+
+  assign store_valid    = send.valid;
+  assign store_paddr    = send.dw;
+  assign store_data     = send.data;
+  assign store_mask     = send.lanes;
+  assign store_uncached = send.io;
+  assign store_id       = send.first;
+
+  // split register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_valid      <= 1'b0;
+      split_one_landed <= 1'b0;
+    end else if (split_valid && (killed[split_owner] ||
+                                 (store_done && (store_done_id == split_owner) &&
+                                  split_one_landed))) begin
+      split_valid      <= 1'b0;
+      split_one_landed <= 1'b0;
+    end else if (split_hi_write) begin
+      split_valid      <= 1'b1;
+      split_one_landed <= 1'b0;
+    end else if (store_done && (store_done_id == split_owner) && split_valid) begin
+      split_one_landed <= 1'b1;
+    end
+    if (split_hi_write) begin
+      split_owner <= split_hi_owner;
+      split_dw    <= split_hi_dw;
+      split_fault <= split_hi_fault;
+      split_cause <= split_hi_cause;
+      split_io    <= split_hi_io;
+    end
+  end
+
+  // the upper half is known only for the store now asking
+  assign split_hi_done = split_valid && (split_owner == retry.sq);
+  assign split_hi_faulted = split_fault;
+  assign split_hi_fault_cause = split_cause;
+  assign split_hi_is_io = split_io;
+
+  // landing
+  logic [SQ_DEPTH-1:0] lands;
+
+  always_comb begin
+    lands = '0;
+    if (store_done) begin
+      if (is_split[store_done_id]) begin
+        lands[store_done_id] = split_one_landed && split_valid && (split_owner == store_done_id);
+      end else begin
+        lands[store_done_id] = 1'b1;
+        if (merged_next[store_done_id]) lands[sq_idx_t'(store_done_id+1'b1)] = 1'b1;
+      end
+    end
+    if (candidate && candidate_atomic) lands[drain_id.idx] = 1'b1;
+  end
+
+  // reports owed to the rob
+  logic [SQ_DEPTH-1:0] report_pick;
+  sq_idx_t report_index;
+
+  assign report_pick  = lowest_one((sta_report | std_report) & valid & ~stale);
+  assign report_index = encode(report_pick);
+  assign report_valid = |report_pick;
+  assign report_rob   = rob[report_index];
+  assign report_part  = sta_report[report_index] ? UOP_STA : UOP_STD;
+
+  // retries of the address pass
+  logic [SQ_DEPTH-1:0] retry_ready;
+  logic [SQ_DEPTH-1:0] retry_pick;
+  sq_idx_t retry_index;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      logic at_head;
+      at_head = head_valid && (head == rob[e]);
+      case (sta_wait[e])
+        STA_TLB:   retry_ready[e] = !walk_pending;
+        STA_DIRTY: retry_ready[e] = at_head;
+        STA_SPLIT: begin
+          retry_ready[e] = at_head && !walk_pending && (head_id.idx == sq_idx_t'(e)) &&
+              (!split_valid || (split_owner == sq_idx_t'(e)));
+        end
+        default:   retry_ready[e] = 1'b0;
+      endcase
+      retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e] && !stale[e];
+    end
+    retry_pick  = lowest_one(retry_ready);
+    retry_index = encode(retry_pick);
+  end
+
+  // one read port serves retries and the atomic at the head
+  sq_idx_t meta_index;
+
+  assign meta_index = (|retry_pick) ? retry_index : head_id.idx;
+
+  always_comb begin
+    retry.valid = |retry_pick;
+    retry.sq    = retry_index;
+    case (sta_wait[retry_index])
+      STA_DIRTY: retry.pass = SPASS_DIRTY;
+      STA_SPLIT: begin
+        retry.pass = (split_valid && (split_owner == retry_index)) ? SPASS_SPLIT_LO :
+            SPASS_SPLIT_HI;
+      end
+      default:   retry.pass = SPASS_RETRY;
+    endcase
+    retry.vaddr      = addr[meta_index];
+    retry.size       = size[meta_index];
+    retry.atomic     = is_atomic[meta_index];
+    retry.amo        = amo[meta_index];
+    retry.rob        = rob[meta_index];
+    retry.pdst       = pdst[meta_index];
+    retry.pdst_valid = pdst_valid[meta_index];
+  end
+
+  // atomic at the head of both queues
+  always_comb begin
+    sq_idx_t at;
+    at = head_id.idx;
+    atomic.valid      = valid[at] && is_atomic[at] && addr_valid[at] && data_valid[at] &&
+        !fixup[at] && !performed[at] && !atomic_busy[at] && (head_id != tail_id) &&
+        head_valid && (head == rob[at]) && !fixup_now && (drain_id == head_id) && !stale[at] &&
+        !retry.valid;
+    atomic.paddr = retry.vaddr[PADDR_W-1:0];
+    atomic.size = retry.size;
+    atomic.amo = retry.amo;
+    atomic.data = rotate_right_bytes(read_data, retry.vaddr[2:0]);
+    atomic.rob = retry.rob;
+    atomic.pdst = retry.pdst;
+    atomic.pdst_valid = retry.pdst_valid;
+  end
+
+  // entry updates
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      logic sta_here;
+      logic std_here;
+      sta_here = sta.valid && (sta.sq == sq_idx_t'(e));
+      std_here = std_valid && (std_sq == sq_idx_t'(e));
+
+      if (!rst_n) begin
+        valid[e] <= 1'b0;
+      end else if (allocated[e]) begin
+        valid[e]        <= 1'b1;
+        offset_known[e] <= 1'b0;
+        addr_valid[e]   <= 1'b0;
+        sta_wait[e]     <= STA_NONE;
+        sta_busy[e]     <= 1'b0;
+        sta_report[e]   <= 1'b0;
+        data_valid[e]   <= 1'b0;
+        fixup[e]        <= 1'b0;
+        std_report[e]   <= 1'b0;
+        is_atomic[e]    <= 1'b0;
+        is_io[e]        <= 1'b0;
+        is_split[e]     <= 1'b0;
+        landed[e]       <= 1'b0;
+        merged_next[e]  <= 1'b0;
+        performed[e]    <= 1'b0;
+        sc_failed[e]    <= 1'b0;
+        atomic_busy[e]  <= 1'b0;
+      end else if (killed[e] || freed[e]) begin
+        valid[e] <= 1'b0;
+      end else begin
+        // address pass
+        if (sta_here) begin
+          sta_busy[e] <= 1'b0;
+          if (sta.pass == SPASS_NORMAL) begin
+            offset_known[e] <= 1'b1;
+            is_atomic[e]    <= sta.atomic;
+            if (data_valid[e] || std_here) fixup[e] <= 1'b1;
+          end
+          if (sta.pass != SPASS_SPLIT_HI) begin
+            sta_wait[e] <= sta.wait_kind;
+            if (sta.done) begin
+              addr_valid[e] <= 1'b1;
+              is_io[e]      <= sta.io;
+              is_split[e]   <= (sta.pass == SPASS_SPLIT_LO);
+            end
+            if (sta.report) sta_report[e] <= 1'b1;
+          end
+        end else if (retry_take && retry.valid && (retry.sq == sq_idx_t'(e))) begin
+          sta_busy[e] <= 1'b1;
+        end
+        if (report_taken && report_pick[e]) begin
+          if (sta_report[e]) sta_report[e] <= 1'b0;
+          else std_report[e] <= 1'b0;
+        end
+
+        // data pass and fix-up
+        if (std_here) begin
+          data_valid[e] <= 1'b1;
+          std_report[e] <= 1'b1;
+        end
+        if (fixup_now && fixup_pick[e]) fixup[e] <= 1'b0;
+
+        // drain
+        if (candidate_merge && (stage.first == sq_idx_t'(e))) merged_next[e] <= 1'b1;
+        if (lands[e]) landed[e] <= 1'b1;
+
+        // atomics
+        if (atomic_take && (head_id.idx == sq_idx_t'(e))) atomic_busy[e] <= 1'b1;
+        if (atomic_done && (head_id.idx == sq_idx_t'(e))) begin
+          performed[e] <= 1'b1;
+          sc_failed[e] <= atomic_sc_fail;
+        end
+      end
+    end
+  end
+
+  // entry contents, not reset
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      if (sta.valid && (sta.sq == sq_idx_t'(e)) && (sta.pass != SPASS_SPLIT_HI)) begin
+        addr[e] <= sta.addr;
+        if (sta.pass == SPASS_NORMAL) begin
+          size[e]       <= sta.size;
+          amo[e]        <= sta.amo;
+          rob[e]        <= sta.rob;
+          pdst[e]       <= sta.pdst;
+          pdst_valid[e] <= sta.pdst_valid;
+        end
+      end else if (std_valid && (std_sq == sq_idx_t'(e))) begin
+        rob[e] <= std_rob;
+      end
+      if (std_valid && (std_sq == sq_idx_t'(e))) begin
+        data[e] <= std_lanes_data;
+      end else if (fixup_now && fixup_pick[e]) begin
+        data[e] <= fixed_data;
+      end
+    end
+  end
+
+  // ordering frontier: the oldest store whose address is unknown, else the tail
+  always_ff @(posedge clk) begin
+    logic [SQ_DEPTH-1:0] unknown;
+    logic [SQ_DEPTH-1:0] first;
+    unknown = valid & ~addr_valid & ~stale;
+    first   = first_from(unknown, head_id.idx);
+    if (!rst_n) frontier <= '0;
+    else if (|unknown) frontier <= entry_id(encode(first), head_id);
+    else frontier <= (flush || kill_valid) ? tail_next : tail_id;
+  end
+
+  // load search, DC1
+  logic [SQ_DEPTH-1:0] older;
+
+  assign older = sq_span(head_id, search_sq);
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      logic [7:0] lanes;
+      lanes = '0;
+      if (addr[e][PADDR_W-1:3] == search_dw) begin
+        lanes = access_lanes(addr[e][2:0], size[e], 1'b0);
+      end
+      if (split_valid && (split_owner == sq_idx_t'(e)) && is_split[e] &&
+          (split_dw == search_dw)) begin
+        lanes = lanes | access_lanes(addr[e][2:0], size[e], 1'b1);
+      end
+      search_match[e] = (valid[e] && addr_valid[e] && !landed[e] && older[e]) ?
+          (lanes & search_lanes) : 8'h00;
+    end
+  end
+
+  // forwarding, DC2: the youngest older store of each lane
+  logic [SQ_DEPTH-1:0] below;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) below[e] = (e < int'(forward_sq));
+  end
+
+  always_comb begin
+    logic [7:0] std_lanes;
+    logic [7:0] atomic_lanes;
+    logic [SQ_DEPTH-1:0][7:0] select;
+    sq_idx_t std_index;
+    sq_idx_t atomic_index;
+    std_lanes    = '0;
+    atomic_lanes = '0;
+    std_index    = '0;
+    atomic_index = '0;
+    forward_data = '0;
+    for (int b = 0; b < 8; b++) begin
+      logic [SQ_DEPTH-1:0] lane;
+      logic [SQ_DEPTH-1:0] pick;
+      for (int e = 0; e < SQ_DEPTH; e++) lane[e] = forward_match[e][b];
+      pick = (|(lane & below)) ? highest_one(lane & below) : highest_one(lane & ~below);
+      for (int e = 0; e < SQ_DEPTH; e++) select[e][b] = pick[e];
+      forward_lanes[b] = |lane;
+      for (int e = 0; e < SQ_DEPTH; e++) begin
+        if (pick[e]) begin
+          forward_data[b*8+:8] = forward_data[b*8+:8] | data[e][b*8+:8];
+        end
+      end
+      atomic_lanes[b] = |(pick & is_atomic);
+      std_lanes[b]    = |(pick & ~(data_valid & ~fixup));
+    end
+    for (int b = 7; b >= 0; b--) begin
+      logic [SQ_DEPTH-1:0] column;
+      for (int e = 0; e < SQ_DEPTH; e++) column[e] = select[e][b];
+      if (std_lanes[b]) std_index = encode(column);
+      if (atomic_lanes[b]) atomic_index = encode(column);
+    end
+    forward_std       = |std_lanes;
+    forward_std_sq    = entry_id(std_index, head_id);
+    forward_atomic    = |atomic_lanes;
+    forward_atomic_sq = entry_id(atomic_index, head_id);
+  end
+
+  // trace of the writes committed in each slot
+  always_comb begin
+    logic [2:0] earlier;
+    earlier = '0;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      sq_idx_t at;
+      at = sq_add(commit_id, earlier).idx;
+      trace_valid[k] = commit_store[k] && !(is_atomic[at] && sc_failed[at]);
+      trace_paddr[k] = addr[at][PADDR_W-1:0];
+      trace_data[k] = is_atomic[at] ? atomic_value :
+          fixup[at] ? data[at] : rotate_right_bytes(data[at], addr[at][2:0]);
+      trace_size[k] = 4'(1) << size[at];
+      earlier = earlier + 3'(commit_store[k]);
+    end
+  end
+
+endmodule
