@@ -1,8 +1,12 @@
 bind dgf_tlb dgf_tlb_chk #(
-    .PORTS(PORTS)
+    .PORTS  (PORTS),
+    .ENTRIES(ENTRIES)
 ) tlb_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .priv           (priv),
+    .satp_mode      (satp_mode),
+    .lookup_vpn     (lookup_vpn),
     .lookup_valid   (lookup_valid),
     .hit            (hit),
     .page_fault     (page_fault),
@@ -16,5 +20,13 @@ bind dgf_tlb dgf_tlb_chk #(
     .req_priv       (mmu.req_priv),
     .resp_valid     (mmu.resp_valid),
     .flush_all      (mmu.flush_all),
-    .flush_vpn_valid(mmu.flush_vpn_valid)
+    .flush_vpn_valid(mmu.flush_vpn_valid),
+    .valid          (valid),
+    .tag            (tag),
+    .tag_machine    (tag_machine),
+    .entry          (entry),
+    .entry_hit      (entry_hit),
+    .hit_index      (hit_index),
+    .busy           (busy),
+    .miss_launch    (miss_launch)
 );

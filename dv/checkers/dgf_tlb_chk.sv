@@ -1,12 +1,18 @@
 module dgf_tlb_chk
   import dgf_pkg::*;
 #(
-    parameter int unsigned PORTS = 1
+    parameter int unsigned PORTS = 1,
+    parameter int unsigned ENTRIES = 32,
+    localparam int unsigned IndexWidth = $clog2(ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
 
+    input priv_e       priv,
+    input logic  [3:0] satp_mode,
+
     input logic [PORTS-1:0] lookup_valid,
+    input logic [PORTS-1:0][VPN_W-1:0] lookup_vpn,
     input logic [PORTS-1:0] hit,
     input logic [PORTS-1:0] page_fault,
     input logic [PORTS-1:0] access_fault,
@@ -20,7 +26,17 @@ module dgf_tlb_chk
     input priv_e               req_priv,
     input logic                resp_valid,
     input logic                flush_all,
-    input logic                flush_vpn_valid
+    input logic                flush_vpn_valid,
+
+    // entries and the winner of each lookup
+    input logic       [ENTRIES-1:0]                 valid,
+    input logic       [ENTRIES-1:0][     VPN_W-1:0] tag,
+    input logic       [ENTRIES-1:0]                 tag_machine,
+    input tlb_entry_t [ENTRIES-1:0]                 entry,
+    input logic       [  PORTS-1:0]                 entry_hit,
+    input logic       [  PORTS-1:0][IndexWidth-1:0] hit_index,
+    input logic                                     busy,
+    input logic                                     miss_launch
 );
 
   logic flush;
@@ -44,6 +60,45 @@ module dgf_tlb_chk
     else $error("%m: a miss reports a fault on port %0d", p);
   end
 
+  // Reference winner of each lookup: the lowest valid entry of the current regime whose page
+  // holds the address. Pages are compared by shifting off the bits below their size.
+  logic identity_context;
+  logic machine_context;
+
+  assign machine_context  = priv == PRIV_M;
+  assign identity_context = machine_context || !(satp_mode inside {4'd8, 4'd9});
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_winner
+    logic found;
+    logic [IndexWidth-1:0] winner;
+
+    always_comb begin
+      found  = 1'b0;
+      winner = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        automatic int unsigned shift = 9 * int'(entry[e].level);
+        if (!found && valid[e] && entry[e].identity == identity_context &&
+            tag_machine[e] == machine_context &&
+            (lookup_vpn[p] >> shift) == (tag[e] >> shift)) begin
+          found  = 1'b1;
+          winner = IndexWidth'(e);
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] |->
+        entry_hit[p] == found && (!found || hit_index[p] == winner))
+    else
+      $error(
+          "%m: port %0d chose entry %0d (hit %b), expected %0d (hit %b)",
+          p,
+          hit_index[p],
+          entry_hit[p],
+          winner,
+          found
+      );
+  end
+
   // a miss request holds still until taken, unless a flush drops it
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready && !flush |=>
       req_valid && $stable(
@@ -54,6 +109,9 @@ module dgf_tlb_chk
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && req_dirty |->
       req_access == ACCESS_STORE)
   else $error("%m: dirty request for a load or fetch");
+
+  assert property (@(posedge clk) disable iff (!rst_n) miss_launch |-> !busy && !flush)
+  else $error("%m: miss launched while a walk is outstanding or in a flush");
 
   // one request out at a time
   logic out;

@@ -37,12 +37,21 @@ module dgf_tlb
   localparam logic [3:0] SatpSv48 = 4'd9;
   localparam int unsigned LevelBits = 9;
   localparam int unsigned LfsrWidth = 8;
+  localparam int unsigned PortWidth = PORTS > 1 ? $clog2(PORTS) : 1;
+
+  // what a lookup takes from the winning entry
+  typedef struct packed {
+    logic [PPN_W-1:0] ppn;
+    logic [1:0]       level;
+    logic             io;
+  } hit_data_t;
 
   typedef struct packed {
-    logic [VPN_W-1:0] vpn;
-    logic             machine;
-    tlb_entry_t       data;
-  } slot_t;
+    logic refresh;
+    logic page_fault;
+    logic access_fault;
+    logic dirty_needed;
+  } outcome_t;
 
   typedef struct packed {
     logic [VPN_W-1:0] vpn;
@@ -52,17 +61,22 @@ module dgf_tlb
     logic             page;
   } fault_record_t;
 
-  logic [ENTRIES-1:0] valid;
-  slot_t slots[ENTRIES];
+  // entries
+  logic       [ENTRIES-1:0]            valid;
+  logic       [ENTRIES-1:0][VPN_W-1:0] tag;
+  logic       [ENTRIES-1:0]            tag_machine;
+  tlb_entry_t [ENTRIES-1:0]            entry;
 
   // context
-  logic translate;
-  logic machine;
+  logic                                translate;
+  logic                                machine;
+  logic                                bare;
 
   assign translate = (priv != PRIV_M) && ((satp_mode == SatpSv39) || (satp_mode == SatpSv48));
   assign machine   = (priv == PRIV_M);
+  assign bare      = !translate && !machine;
 
-  function automatic logic vpn_matches(logic [VPN_W-1:0] vpn, logic [VPN_W-1:0] tag,
+  function automatic logic vpn_matches(logic [VPN_W-1:0] vpn, logic [VPN_W-1:0] entry_vpn,
                                        logic [1:0] level);
     logic [VPN_W-1:0] care;
     care = '1;
@@ -71,38 +85,39 @@ module dgf_tlb
         care[(l-1)*LevelBits+:LevelBits] = '0;
       end
     end
-    return ((vpn ^ tag) & care) == '0;
+    return ((vpn ^ entry_vpn) & care) == '0;
   endfunction
 
   // each helper reads only the fields it needs from a whole entry
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [PPN_W-1:0] page_number(logic [VPN_W-1:0] vpn, tlb_entry_t entry);
+  function automatic logic [PPN_W-1:0] page_number(logic [VPN_W-1:0] vpn, logic [PPN_W-1:0] page,
+                                                   logic [1:0] level);
     logic [PPN_W-1:0] result;
-    result = entry.ppn;
+    result = page;
     for (int l = 1; l < 4; l++) begin
-      if (entry.level >= 2'(l)) begin
+      if (level >= 2'(l)) begin
         result[(l-1)*LevelBits+:LevelBits] = vpn[(l-1)*LevelBits+:LevelBits];
       end
     end
     return result;
   endfunction
 
-  function automatic logic page_allows(tlb_entry_t entry, access_e access, priv_e mode,
+  function automatic logic page_allows(tlb_entry_t data, access_e access, priv_e mode,
                                        logic sum_bit, logic mxr_bit);
     logic user_ok;
-    user_ok = (mode == PRIV_U) ? entry.u : (!entry.u || (sum_bit && (access != ACCESS_FETCH)));
+    user_ok = (mode == PRIV_U) ? data.u : (!data.u || (sum_bit && (access != ACCESS_FETCH)));
     case (access)
-      ACCESS_FETCH: return entry.x && user_ok;
-      ACCESS_LOAD:  return (entry.r || (mxr_bit && entry.x)) && user_ok;
-      default:      return entry.w && user_ok;
+      ACCESS_FETCH: return data.x && user_ok;
+      ACCESS_LOAD:  return (data.r || (mxr_bit && data.x)) && user_ok;
+      default:      return data.w && user_ok;
     endcase
   endfunction
 
-  function automatic logic pmp_allows(tlb_entry_t entry, access_e access);
+  function automatic logic pmp_allows(tlb_entry_t data, access_e access);
     case (access)
-      ACCESS_FETCH: return entry.pmp_x;
-      ACCESS_LOAD:  return entry.pmp_r;
-      default:      return entry.pmp_w;
+      ACCESS_FETCH: return data.pmp_x;
+      ACCESS_LOAD:  return data.pmp_r;
+      default:      return data.pmp_w;
     endcase
   endfunction
 
@@ -123,73 +138,89 @@ module dgf_tlb
   logic fault_valid;
   fault_record_t fault_record;
 
+  // entries of the current regime; a translated entry never belongs to machine mode
+  logic [ENTRIES-1:0] in_regime;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_regime
+    assign in_regime[e] = entry[e].identity ? (tag_machine[e] ? machine : bare) :
+        (!tag_machine[e] && translate);
+  end
+
   // lookup
-  logic [PORTS-1:0][ENTRIES-1:0] match;
-  logic [PORTS-1:0][ENTRIES-1:0] first;
   logic [PORTS-1:0] entry_hit;
   logic [PORTS-1:0] fault_hit;
   logic [PORTS-1:0] refresh;
   logic [PORTS-1:0][IndexWidth-1:0] hit_index;
-  tlb_entry_t [PORTS-1:0] hit_entry;
+  hit_data_t [PORTS-1:0] hit_data;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic page_ok;
-    logic pmp_ok;
-    logic dirty_clear;
+    logic [ENTRIES-1:0] address_match;
+    logic [ENTRIES-1:0] first;
+    outcome_t [ENTRIES-1:0] outcome;
+    outcome_t chosen;
 
     for (genvar e = 0; e < ENTRIES; e++) begin : g_match
-      assign match[p][e] = valid[e] && (slots[e].data.identity == !translate) &&
-          (slots[e].machine == machine) &&
-          vpn_matches(
-          lookup_vpn[p], slots[e].vpn, slots[e].data.level
-      );
+      assign address_match[e] = valid[e] && vpn_matches(lookup_vpn[p], tag[e], entry[e].level);
     end
 
     // the lowest matching entry wins, so a stale overlap still gives one whole entry
     always_comb begin
-      first[p]     = '0;
-      hit_index[p] = '0;
+      first = '0;
       for (int e = ENTRIES - 1; e >= 0; e--) begin
-        if (match[p][e]) begin
-          first[p]     = '0;
-          first[p][e]  = 1'b1;
-          hit_index[p] = IndexWidth'(e);
+        if (address_match[e] && in_regime[e]) begin
+          first    = '0;
+          first[e] = 1'b1;
         end
       end
     end
 
+    // Each entry's outcome is worked out beside the address compare, so only the winner's
+    // outcome bits pass the multiplexer.
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_outcome
+      logic page_ok;
+      logic pmp_ok;
+      logic dirty_clear;
+      logic stale;
+
+      assign page_ok = entry[e].identity || page_allows(entry[e], lookup_access[p], priv, sum, mxr);
+      assign pmp_ok = pmp_allows(entry[e], lookup_access[p]);
+      assign dirty_clear = !entry[e].identity && (lookup_access[p] == ACCESS_STORE) && !entry[e].d;
+
+      // a clear, or d clear for a permitted store that asks for it, sends the page back to the
+      // walker
+      assign stale = !entry[e].identity &&
+          (!entry[e].a || (dirty_clear && lookup_dirty[p] && page_ok));
+
+      assign outcome[e].refresh = stale;
+      assign outcome[e].page_fault = !stale && !page_ok;
+      assign outcome[e].access_fault = !stale && page_ok && !pmp_ok;
+      assign outcome[e].dirty_needed = !stale && page_ok && dirty_clear && !lookup_dirty[p];
+    end
+
     always_comb begin
-      hit_entry[p] = '0;
+      hit_data[p]  = '0;
+      chosen       = '0;
+      hit_index[p] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
-        hit_entry[p] = hit_entry[p] | ({$bits(tlb_entry_t) {first[p][e]}} & slots[e].data);
+        hit_data[p] = hit_data[p] |
+            ({$bits(hit_data_t) {first[e]}} & {entry[e].ppn, entry[e].level, entry[e].io});
+        chosen = chosen | ({$bits(outcome_t) {first[e]}} & outcome[e]);
+        hit_index[p] = hit_index[p] | ({IndexWidth{first[e]}} & IndexWidth'(e));
       end
     end
 
-    assign entry_hit[p] = |match[p];
+    assign entry_hit[p] = |first;
+    assign refresh[p] = chosen.refresh;
     assign fault_hit[p] = fault_valid && (fault_record.vpn == lookup_vpn[p]) &&
         (fault_record.access == lookup_access[p]) && (fault_record.identity == !translate) &&
         (fault_record.machine == machine);
 
-    assign page_ok = hit_entry[p].identity || page_allows(
-        hit_entry[p], lookup_access[p], priv, sum, mxr
-    );
-    assign pmp_ok = pmp_allows(hit_entry[p], lookup_access[p]);
-    assign dirty_clear = !hit_entry[p].identity && (lookup_access[p] == ACCESS_STORE) &&
-        !hit_entry[p].d;
-
-    // a clear, or d clear for a permitted store that asks for it, sends the page back to the walker
-    assign refresh[p] = entry_hit[p] && !hit_entry[p].identity &&
-        (!hit_entry[p].a || (dirty_clear && lookup_dirty[p] && page_ok));
-
-    assign hit[p] = fault_hit[p] || (entry_hit[p] && !refresh[p]);
-    assign ppn[p] = page_number(lookup_vpn[p], hit_entry[p]);
-    assign io[p] = hit_entry[p].io;
-    assign page_fault[p] = fault_hit[p] ? fault_record.page :
-        (entry_hit[p] && !refresh[p] && !page_ok);
-    assign access_fault[p] = fault_hit[p] ? !fault_record.page :
-        (entry_hit[p] && !refresh[p] && page_ok && !pmp_ok);
-    assign dirty_needed[p] = !fault_hit[p] && entry_hit[p] && !refresh[p] && page_ok &&
-        dirty_clear && !lookup_dirty[p];
+    assign hit[p] = fault_hit[p] || (entry_hit[p] && !chosen.refresh);
+    assign ppn[p] = page_number(lookup_vpn[p], hit_data[p].ppn, hit_data[p].level);
+    assign io[p] = hit_data[p].io;
+    assign page_fault[p] = fault_hit[p] ? fault_record.page : chosen.page_fault;
+    assign access_fault[p] = fault_hit[p] ? !fault_record.page : chosen.access_fault;
+    assign dirty_needed[p] = !fault_hit[p] && chosen.dirty_needed;
   end
 
   // victim: the first free entry, else a pseudo-random one
@@ -215,7 +246,7 @@ module dgf_tlb
 
   // miss selection, lowest port first
   logic launch;
-  logic [$clog2(PORTS+1)-1:0] launch_port;
+  logic [PortWidth-1:0] launch_port;
   logic flush;
 
   assign flush = mmu.flush_all || mmu.flush_vpn_valid;
@@ -226,7 +257,7 @@ module dgf_tlb
     for (int p = PORTS - 1; p >= 0; p--) begin
       if (lookup_valid[p] && !hit[p]) begin
         launch      = !busy && !flush;
-        launch_port = ($clog2(PORTS + 1))'(p);
+        launch_port = PortWidth'(p);
       end
     end
   end
@@ -254,16 +285,25 @@ module dgf_tlb
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (launch) begin
-      miss_vpn      <= lookup_vpn[launch_port];
-      miss_access   <= lookup_access[launch_port];
-      miss_dirty    <= lookup_dirty[launch_port] && (lookup_access[launch_port] == ACCESS_STORE);
-      miss_priv     <= priv;
-      miss_identity <= !translate;
-      miss_machine  <= machine;
-      miss_target   <= refresh[launch_port] ? hit_index[launch_port] : victim;
-    end
+  // The miss register, the fault record and every entry load on gated clocks. The write data
+  // is common to all entries, so no register needs a hold multiplexer.
+  logic miss_clk;
+
+  dgf_clock_gate u_miss_gate (
+      .clk        (clk),
+      .enable     (launch),
+      .test_enable(1'b0),
+      .gated_clk  (miss_clk)
+  );
+
+  always_ff @(posedge miss_clk) begin
+    miss_vpn      <= lookup_vpn[launch_port];
+    miss_access   <= lookup_access[launch_port];
+    miss_dirty    <= lookup_dirty[launch_port] && (lookup_access[launch_port] == ACCESS_STORE);
+    miss_priv     <= priv;
+    miss_identity <= !translate;
+    miss_machine  <= machine;
+    miss_target   <= refresh[launch_port] ? hit_index[launch_port] : victim;
   end
 
   assign mmu.req_valid  = busy && !sent;
@@ -275,16 +315,37 @@ module dgf_tlb
   // fill and fault record
   logic answer;
   logic answer_fault;
+  logic fill;
+  logic fault_write;
+  logic fault_clk;
 
   assign answer       = mmu.resp_valid && busy && sent && !flush;
   assign answer_fault = mmu.resp_page_fault || mmu.resp_access_fault;
+  assign fill         = answer && !answer_fault;
+  assign fault_write  = answer && answer_fault;
 
-  always_ff @(posedge clk) begin
-    if (answer && !answer_fault) begin
-      slots[miss_target].vpn     <= miss_vpn;
-      slots[miss_target].machine <= miss_machine;
-      slots[miss_target].data    <= mmu.resp_entry;
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    logic entry_clk;
+    logic [VPN_W-1:0] stored_vpn;
+    logic stored_machine;
+    tlb_entry_t stored_entry;
+
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (fill && (miss_target == IndexWidth'(e))),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      stored_vpn     <= miss_vpn;
+      stored_machine <= miss_machine;
+      stored_entry   <= mmu.resp_entry;
     end
+
+    assign tag[e]         = stored_vpn;
+    assign tag_machine[e] = stored_machine;
+    assign entry[e]       = stored_entry;
   end
 
   always_ff @(posedge clk) begin
@@ -292,35 +353,40 @@ module dgf_tlb
       fault_valid <= 1'b0;
     end else if (flush || clear_fault) begin
       fault_valid <= 1'b0;
-    end else if (answer && answer_fault) begin
+    end else if (fault_write) begin
       fault_valid <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (answer && answer_fault) begin
-      fault_record.vpn      <= miss_vpn;
-      fault_record.access   <= miss_access;
-      fault_record.identity <= miss_identity;
-      fault_record.machine  <= miss_machine;
-      fault_record.page     <= mmu.resp_page_fault;
-    end
+  dgf_clock_gate u_fault_gate (
+      .clk        (clk),
+      .enable     (fault_write),
+      .test_enable(1'b0),
+      .gated_clk  (fault_clk)
+  );
+
+  always_ff @(posedge fault_clk) begin
+    fault_record.vpn      <= miss_vpn;
+    fault_record.access   <= miss_access;
+    fault_record.identity <= miss_identity;
+    fault_record.machine  <= miss_machine;
+    fault_record.page     <= mmu.resp_page_fault;
   end
 
   // valid bits; sfence by address also drops every split entry
   for (genvar e = 0; e < ENTRIES; e++) begin : g_valid
     logic address_hit;
 
-    assign address_hit = vpn_matches(mmu.flush_vpn, slots[e].vpn, slots[e].data.level);
+    assign address_hit = vpn_matches(mmu.flush_vpn, tag[e], entry[e].level);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         valid[e] <= 1'b0;
       end else if (mmu.flush_all) begin
         valid[e] <= 1'b0;
-      end else if (mmu.flush_vpn_valid && (address_hit || slots[e].data.split)) begin
+      end else if (mmu.flush_vpn_valid && (address_hit || entry[e].split)) begin
         valid[e] <= 1'b0;
-      end else if (answer && !answer_fault && (miss_target == IndexWidth'(e))) begin
+      end else if (fill && (miss_target == IndexWidth'(e))) begin
         valid[e] <= 1'b1;
       end
     end

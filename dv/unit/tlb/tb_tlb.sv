@@ -4,7 +4,10 @@ module tb_tlb #(
   import dgf_pkg::*;
 
   localparam int unsigned Ports = 2;
-  localparam int unsigned PoolSize = 10;
+  localparam int unsigned Entries = 32;
+  // eight addresses keep the three regimes, with stale overlaps, within the entries
+  localparam int unsigned PoolSize = 8;
+  localparam int unsigned RemapPeriod = 263;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -31,7 +34,7 @@ module tb_tlb #(
   dgf_tlb_if mmu ();
 
   dgf_tlb #(
-      .ENTRIES(32),
+      .ENTRIES(Entries),
       .PORTS  (Ports)
   ) dut (
       .clk          (clk),
@@ -63,6 +66,7 @@ module tb_tlb #(
   int unsigned dirty_reports = 0;
   int unsigned refreshes = 0;
   int unsigned flushes = 0;
+  int unsigned overlaps = 0;
 
   task automatic fail(string what);
     errors++;
@@ -83,9 +87,12 @@ module tb_tlb #(
     return mode != PRIV_M && (satp == 4'd8 || satp == 4'd9);
   endfunction
 
-  // one region of 2 MiB is one superpage when its hash says so
+  // one region of 2 MiB is one superpage when its hash says so; the page tables change now and
+  // then without an sfence, which leaves stale entries of the other size overlapping new ones
+  int unsigned epoch = 0;
+
   function automatic logic superpage(logic [VPN_W-1:0] vpn);
-    return (mix(vpn >> 9, 7) % 3) == 0;
+    return (mix(vpn >> 9, 7 + int'(epoch)) % 3) == 0;
   endfunction
 
   function automatic int pool_index(logic [VPN_W-1:0] vpn);
@@ -134,13 +141,16 @@ module tb_tlb #(
   endfunction
 
   // ---------------------------------------------------------------- model of the tlb contents
+  // A fill takes the entry it refreshes, else the first free one, and the lowest matching entry
+  // answers; the pool is small enough that no fill has to evict.
   typedef struct {
     tlb_entry_t entry;
     logic [VPN_W-1:0] vpn;
     logic machine;
   } cached_t;
 
-  cached_t cache[$];
+  cached_t cache[Entries];
+  logic [Entries-1:0] used;
   logic fault_valid;
   logic [VPN_W-1:0] fault_vpn;
   access_e fault_access;
@@ -152,15 +162,19 @@ module tb_tlb #(
     return c.entry.level == 0 ? c.vpn == vpn : (c.vpn >> 9) == (vpn >> 9);
   endfunction
 
-  function automatic int find(logic [VPN_W-1:0] vpn, logic identity, logic machine);
-    foreach (cache[i]) begin
-      if (cache[i].entry.identity == identity && cache[i].machine == machine && covers(
+  function automatic int find(logic [VPN_W-1:0] vpn, logic identity, logic machine,
+                              output int candidates);
+    int first = -1;
+    candidates = 0;
+    for (int i = 0; i < Entries; i++) begin
+      if (used[i] && cache[i].entry.identity == identity && cache[i].machine == machine && covers(
               cache[i], vpn
           )) begin
-        return i;
+        candidates++;
+        if (first < 0) first = i;
       end
     end
-    return -1;
+    return first;
   endfunction
 
   typedef struct {
@@ -172,7 +186,8 @@ module tb_tlb #(
     logic io;
   } result_t;
 
-  function automatic result_t expected(logic [VPN_W-1:0] vpn, access_e access, logic dirty);
+  function automatic result_t expected(logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                                       output int candidates);
     result_t r;
     logic identity = !translating(priv, satp_mode);
     logic machine = (priv == PRIV_M);
@@ -182,6 +197,7 @@ module tb_tlb #(
     logic page_ok;
     logic pmp_ok;
     r = '{default: 0};
+    candidates = 0;
     if (fault_valid && fault_vpn == vpn && fault_access == access &&
         fault_identity == identity && fault_machine == machine) begin
       r.hit = 1;
@@ -189,7 +205,7 @@ module tb_tlb #(
       r.access_fault = !fault_page;
       return r;
     end
-    i = find(vpn, identity, machine);
+    i = find(vpn, identity, machine, candidates);
     if (i < 0) return r;
     e = cache[i].entry;
     r.ppn = e.level == 0 ? e.ppn : {e.ppn[PPN_W-1:9], vpn[8:0]};
@@ -255,9 +271,10 @@ module tb_tlb #(
     busy = 0;
     taken = 0;
     fault_valid = 0;
+    used = '0;
     for (int i = 0; i < PoolSize; i++) begin
       pool[i] = VPN_W'({$urandom, $urandom}) & 36'h0_0003_ffff;
-      if (i % 3 == 1) pool[i] = pool[i-1] ^ 36'h1;
+      if (i % 2 == 1) pool[i] = pool[i-1] ^ 36'h1;
     end
     a_done = '0;
     d_done = '0;
@@ -268,6 +285,8 @@ module tb_tlb #(
       result_t want[Ports];
       logic [Ports-1:0] missed;
       logic busy_before;
+
+      if (cycle % RemapPeriod == RemapPeriod - 1) epoch++;
 
       // context changes: a satp change comes with a full flush
       if (cycle % 997 == 0) begin
@@ -315,7 +334,9 @@ module tb_tlb #(
 
       // expected outputs from the model before the edge
       for (int p = 0; p < Ports; p++) begin
-        want[p]   = expected(lookup_vpn[p], lookup_access[p], lookup_dirty[p]);
+        int candidates;
+        want[p] = expected(lookup_vpn[p], lookup_access[p], lookup_dirty[p], candidates);
+        if (lookup_valid[p] && candidates > 1) overlaps++;
         missed[p] = lookup_valid[p] && !want[p].hit;
         if (!lookup_valid[p]) continue;
         if (hit[p] !== want[p].hit) begin
@@ -379,10 +400,10 @@ module tb_tlb #(
         taken = 0;
         fault_valid = 0;
         if (flush_kind) begin
-          cache.delete();
+          used = '0;
         end else begin
-          for (int i = cache.size() - 1; i >= 0; i--) begin
-            if (cache[i].entry.split || covers(cache[i], flush_vpn)) cache.delete(i);
+          for (int i = 0; i < Entries; i++) begin
+            if (cache[i].entry.split || covers(cache[i], flush_vpn)) used[i] = 0;
           end
         end
       end else begin
@@ -398,16 +419,23 @@ module tb_tlb #(
             fault_machine = want_machine;
             fault_page = mmu.resp_page_fault;
           end else begin
-            automatic int i = find(want_vpn, want_identity, want_machine);
+            int candidates;
+            automatic int i = find(want_vpn, want_identity, want_machine, candidates);
             cached_t c;
             c.entry = mmu.resp_entry;
             c.vpn = want_vpn;
             c.machine = want_machine;
             if (i >= 0) begin
               refreshes++;
-              cache.delete(i);
+            end else begin
+              for (int j = Entries - 1; j >= 0; j--) if (!used[j]) i = j;
             end
-            cache.push_back(c);
+            if (i < 0) begin
+              fail("the model has no free entry for a fill");
+            end else begin
+              cache[i] = c;
+              used[i]  = 1;
+            end
             fills++;
           end
         end
@@ -447,14 +475,13 @@ module tb_tlb #(
              want_priv
              ));
       end
-      if (cache.size() > 32) fail("model holds more entries than the tlb");
     end
 
     $display(
-        "tb_tlb: %0d hits, %0d misses, %0d fills (%0d refreshed), %0d faults, %0d dirty needed, %0d flushes",
-        hits, misses, fills, refreshes, faults_seen, dirty_reports, flushes);
+        "tb_tlb: %0d hits, %0d misses, %0d fills (%0d refreshed), %0d faults, %0d dirty needed, %0d flushes, %0d overlapped lookups",
+        hits, misses, fills, refreshes, faults_seen, dirty_reports, flushes, overlaps);
     if (hits < 1000 || fills < 200 || refreshes < 20 || faults_seen < 100 || dirty_reports < 20 ||
-        flushes < 50) begin
+        flushes < 50 || overlaps < 100) begin
       fail("coverage too thin");
     end
     if (errors == 0) $display("PASS tb_tlb");
