@@ -1,0 +1,4 @@
+-f rtl/dgf_l2.f
+dv/checkers/dgf_l2_chk.sv
+dv/checkers/dgf_l2_bind.sv
+dv/unit/l2/tb_l2.sv

@@ -1,0 +1,12 @@
+rtl/pkg/dgf_pkg.sv
+rtl/if/dgf_mem_if.sv
+rtl/if/dgf_axi_if.sv
+rtl/if/dgf_buserr_if.sv
+rtl/if/dgf_event_if.sv
+rtl/common/dgf_ram_macro_pkg.sv
+rtl/common/dgf_ram_1p_macro.sv
+rtl/common/dgf_ram_1p.sv
+rtl/common/dgf_fifo.sv
+rtl/l2/dgf_l2_pkg.sv
+rtl/l2/dgf_l2_writer.sv
+rtl/l2/dgf_l2.sv

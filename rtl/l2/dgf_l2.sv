@@ -1,0 +1,854 @@
+module dgf_l2
+  import dgf_pkg::*;
+  import dgf_l2_pkg::*;
+#(
+    parameter int SETS = 1024
+) (
+    input logic                clk,
+    input logic                rst_n,
+          dgf_mem_if.l2        icache,
+          dgf_mem_if.l2        dcache,
+          dgf_axi_if.master    axi,
+          dgf_buserr_if.source buserr,
+          dgf_event_if.l2      events
+);
+
+  localparam int SetWidth = $clog2(SETS);
+  localparam int TagWidth = PADDR_W - LINE_OFFSET_W - SetWidth;
+  localparam int DataDepth = SETS * L2Ways;
+
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [TagWidth-1:0] tag_t;
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    tag_t tag;
+  } tag_entry_t;
+
+  // each helper picks one field of a line address
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t set_of(l2_line_t line);
+    return line[SetWidth+LINE_OFFSET_W-1:LINE_OFFSET_W];
+  endfunction
+
+  function automatic tag_t tag_of(l2_line_t line);
+    return line[PADDR_W-1:SetWidth+LINE_OFFSET_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // requester ports, icache first
+  logic [L2Ports-1:0] port_valid;
+  mem_kind_e [L2Ports-1:0] port_kind;
+  paddr_t [L2Ports-1:0] port_addr;
+  logic [L2Ports-1:0][L2_REQ_ID_W-1:0] port_id;
+  mem_size_e [L2Ports-1:0] port_size;
+  logic [L2Ports-1:0] port_ready;
+
+  assign port_valid = {dcache.req_valid, icache.req_valid};
+  assign port_kind = {dcache.req_kind, icache.req_kind};
+  assign port_addr = {dcache.req_addr, icache.req_addr};
+  assign port_id = {dcache.req_id, icache.req_id};
+  assign port_size = {dcache.req_size, icache.req_size};
+  assign icache.req_ready = port_ready[0];
+  assign dcache.req_ready = port_ready[1];
+
+  // arrays
+  logic tag_en;
+  logic tag_we;
+  set_t tag_addr;
+  tag_entry_t [L2Ways-1:0] tag_wdata;
+  tag_entry_t [L2Ways-1:0] tag_rdata;
+  logic [BEATS_PER_LINE-1:0] bank_en;
+  logic [BEATS_PER_LINE-1:0] bank_we;
+  logic [BEATS_PER_LINE-1:0][SetWidth+L2WayWidth-1:0] bank_addr;
+  beat_t [BEATS_PER_LINE-1:0] bank_wdata;
+  beat_t [BEATS_PER_LINE-1:0] bank_rdata;
+
+  dgf_ram_1p #(
+      .DEPTH(SETS),
+      .WIDTH(L2Ways * $bits(tag_entry_t))
+  ) tag_ram (
+      .clk  (clk),
+      .en   (tag_en),
+      .we   (tag_we),
+      .addr (tag_addr),
+      .wdata(tag_wdata),
+      .rdata(tag_rdata)
+  );
+
+  for (genvar b = 0; b < BEATS_PER_LINE; b++) begin : g_bank
+    dgf_ram_1p #(
+        .DEPTH(DataDepth),
+        .WIDTH(AXI_DATA_W)
+    ) data_ram (
+        .clk  (clk),
+        .en   (bank_en[b]),
+        .we   (bank_we[b]),
+        .addr (bank_addr[b]),
+        .wdata(bank_wdata[b]),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // reset walk clears every tag before the first request
+  logic walking;
+  set_t walk_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking  <= 1'b1;
+      walk_set <= '0;
+    end else if (walking) begin
+      walk_set <= walk_set + 1'b1;
+      if (walk_set == set_t'(SETS - 1)) walking <= 1'b0;
+    end
+  end
+
+  // miss status registers
+  l2_mshr_state_e [L2_MSHRS-1:0] mshr_state;
+  l2_line_t [L2_MSHRS-1:0] mshr_line;
+  l2_way_t [L2_MSHRS-1:0] mshr_way;
+  logic [L2_MSHRS-1:0] mshr_port;
+  logic [L2_MSHRS-1:0][L2_REQ_ID_W-1:0] mshr_req_id;
+  logic [L2_MSHRS-1:0] mshr_prefetch;
+  logic [L2_MSHRS-1:0] mshr_error;
+  logic [L2_MSHRS-1:0][BeatWidth-1:0] mshr_beat;
+
+  // axi write-backs in flight, one id each
+  logic [WritebackSlots-1:0] slot_busy;
+  l2_line_t [WritebackSlots-1:0] slot_line;
+
+  // write-back buffer and the uncached write slot
+  logic wb_busy;
+
+  logic uc_write_full;
+  logic uc_write_outstanding;
+
+  logic uc_read_busy;
+  logic uc_read_sent;
+  logic uc_read_port;
+  logic [L2_REQ_ID_W-1:0] uc_read_id;
+  paddr_t uc_read_addr;
+  mem_size_e uc_read_size;
+
+  logic hold_valid_q;
+  logic hold_port_q;
+  mem_kind_e hold_kind_q;
+  logic [L2_REQ_ID_W-1:0] hold_id_q;
+  logic hold_error_q;
+
+  logic resp_valid_q;
+  logic resp_port_q;
+  mem_kind_e resp_kind_q;
+  logic [L2_REQ_ID_W-1:0] resp_id_q;
+  logic resp_error_q;
+  logic uc_response_go;
+  logic ar_valid_q;
+  logic ar_take;
+  logic ar_take_uncached;
+  l2_mshr_id_t ar_mshr;
+  l2_way_t pending_way;
+
+  // pipe
+  logic ready_q;
+  logic ready_port_q;
+  l2_pipe_state_e pipe_state;
+  l2_op_e op_kind;
+  logic op_port;
+  l2_mshr_id_t op_mshr;
+  logic rr_port;
+  logic [L2Ports-1:0][2:0] line_gap;
+  logic [L2Ports-1:0][2:0] line_gap_next;
+  logic [L2Ports-1:0] gap_ok;
+  logic [L2_MSHRS-1:0] fill_ready;
+  logic fill_any;
+  l2_mshr_id_t fill_id;
+  logic [L2Ports-1:0] port_eligible;
+  logic pick_port;
+  logic start_fill;
+  logic start_port;
+
+  always_comb begin
+    for (int p = 0; p < L2Ports; p++) begin
+      port_eligible[p] = port_valid[p] && (gap_ok[p] || (port_kind[p] != MEM_READ_LINE)) &&
+          !(ready_q && (ready_port_q == 1'(p)));
+    end
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      fill_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && (mshr_prefetch[m] || gap_ok[mshr_port[m]]);
+    end
+  end
+
+  assign fill_any = |fill_ready;
+
+  always_comb begin
+    fill_id = '0;
+    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      if (fill_ready[m]) fill_id = l2_mshr_id_t'(m);
+    end
+  end
+
+  // round robin between the two requesters
+  assign pick_port  = (port_eligible[rr_port]) ? rr_port : !rr_port;
+  assign start_fill = (pipe_state == PIPE_IDLE) && !walking && fill_any;
+  assign start_port = (pipe_state == PIPE_IDLE) && !walking && !fill_any && (|port_eligible);
+
+  // the request or fill under lookup
+  mem_kind_e op_kind_q;
+  paddr_t op_addr;
+  logic [L2_REQ_ID_W-1:0] op_id;
+  mem_size_e op_size;
+  l2_line_t op_line;
+  set_t op_set;
+  tag_t op_tag;
+  mem_kind_e op_req_kind;
+
+  assign op_line = op_addr[PADDR_W-1:LINE_OFFSET_W];
+  assign op_set = set_of(op_line);
+  assign op_tag = tag_of(op_line);
+  assign op_req_kind = op_kind_q;
+
+  // lookup
+  logic [L2Ways-1:0] hit_vector;
+  logic hit;
+  l2_way_t hit_way;
+  l2_way_t pointer_way_q;
+  logic victim_ok;
+  l2_way_t victim_way;
+  l2_way_t victim_pointer;
+  logic victim_dirty;
+  logic mshr_match;
+  logic slot_match;
+  logic mshr_free_any;
+  l2_mshr_id_t mshr_free_id;
+  logic slot_free_any;
+  logic [WritebackSlotWidth-1:0] slot_free_id;
+
+  // the searches of the miss registers and write-back slots run for both requesters in the
+  // cycle a lookup starts, because only the lookup itself changes what they find; a fill
+  // needs none of them
+  logic [L2Ways-1:0] reserved_next;
+  l2_way_t pointer_way;
+  l2_line_t start_line;
+  logic mshr_match_next;
+  logic slot_match_next;
+
+  always_comb begin
+    mshr_free_any = 1'b0;
+    mshr_free_id  = '0;
+    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      if (mshr_state[m] == L2_MSHR_FREE) begin
+        mshr_free_any = 1'b1;
+        mshr_free_id  = l2_mshr_id_t'(m);
+      end
+    end
+    slot_free_any = 1'b0;
+    slot_free_id  = '0;
+    for (int s = WritebackSlots - 1; s >= 0; s--) begin
+      if (!slot_busy[s]) begin
+        slot_free_any = 1'b1;
+        slot_free_id  = (WritebackSlotWidth)'(s);
+      end
+    end
+  end
+
+  // the full-line searches run once, on the requester picked
+  assign start_line = port_addr[pick_port][PADDR_W-1:LINE_OFFSET_W];
+
+  always_comb begin
+    mshr_match_next = 1'b0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if ((mshr_state[m] != L2_MSHR_FREE) && (mshr_line[m] == start_line)) mshr_match_next = 1'b1;
+    end
+    slot_match_next = 1'b0;
+    for (int s = 0; s < WritebackSlots; s++) begin
+      if (slot_busy[s] && (slot_line[s] == start_line)) slot_match_next = 1'b1;
+    end
+  end
+
+  // ways promised to fills in the set; the round-robin way is taken unless promised, else
+  // the first free one. the victim is fixed before the tags are read, which keeps the
+  // tag array's row select out of the choice
+  always_comb begin
+    reserved_next = '0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if ((mshr_state[m] != L2_MSHR_FREE) && (set_of(mshr_line[m]) == set_of(start_line))) begin
+        reserved_next[mshr_way[m]] = 1'b1;
+      end
+    end
+    pointer_way = victim_pointer;
+    if (reserved_next[victim_pointer]) begin
+      for (int w = L2Ways - 1; w >= 0; w--) begin
+        if (!reserved_next[w]) pointer_way = l2_way_t'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_port) begin
+      mshr_match <= mshr_match_next;
+      slot_match <= slot_match_next;
+      victim_ok <= !(&reserved_next);
+      pointer_way_q <= pointer_way;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < L2Ways; w++) begin
+      hit_vector[w] = tag_rdata[w].valid && (tag_rdata[w].tag == op_tag);
+    end
+  end
+
+  assign hit = |hit_vector;
+  assign victim_way = pointer_way_q;
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = L2Ways - 1; w >= 0; w--) begin
+      if (hit_vector[w]) hit_way = l2_way_t'(w);
+    end
+  end
+
+  assign victim_dirty = tag_rdata[victim_way].valid && tag_rdata[victim_way].dirty;
+
+  // decisions in the lookup cycle
+  logic lookup;
+  logic wb_room;
+  logic accept;
+  logic do_fill;
+  logic read_hit;
+  logic read_miss;
+  logic write_hit;
+  logic write_miss;
+  logic io_read;
+  logic io_write;
+  logic evict;
+  logic respond;
+  logic respond_banks;
+  mem_kind_e respond_kind;
+  logic respond_error;
+
+  assign lookup  = (pipe_state == PIPE_LOOKUP);
+  assign wb_room = !wb_busy && slot_free_any;
+  assign do_fill = lookup && (op_kind == OP_FILL);
+
+  always_comb begin
+    accept = 1'b0;
+    read_hit = 1'b0;
+    read_miss = 1'b0;
+    write_hit = 1'b0;
+    write_miss = 1'b0;
+    io_read = 1'b0;
+    io_write = 1'b0;
+    if (lookup && (op_kind == OP_PORT)) begin
+      case (op_req_kind)
+        MEM_READ_LINE, MEM_PREFETCH:
+        if (!mshr_match && !slot_match) begin
+          if (hit) begin
+            accept   = 1'b1;
+            read_hit = 1'b1;
+          end else if (mshr_free_any && victim_ok && (!victim_dirty || wb_room)) begin
+            accept = 1'b1;
+            read_miss = 1'b1;
+          end
+        end
+        // only the d-cache port writes
+        MEM_WRITE_LINE:
+        if (op_port && !mshr_match && !slot_match) begin
+          if (hit) begin
+            accept = 1'b1;
+            write_hit = 1'b1;
+          end else if (victim_ok && (!victim_dirty || wb_room)) begin
+            write_miss = 1'b1;
+            accept = !victim_dirty;
+          end
+        end
+        // an uncached read waits for the responses of older uncached writes
+        MEM_READ_IO:
+        if (!uc_read_busy && !uc_write_full && !uc_write_outstanding) begin
+          accept  = 1'b1;
+          io_read = 1'b1;
+        end
+        // a younger uncached write also waits for an older uncached read's data
+        default:
+        if (op_port && !uc_write_full && !uc_read_busy) begin
+          accept   = 1'b1;
+          io_write = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  assign evict = (read_miss || write_miss) && victim_dirty;
+
+  always_comb begin
+    respond = 1'b0;
+    respond_banks = 1'b0;
+    respond_kind = op_req_kind;
+    respond_error = 1'b0;
+    if (do_fill) begin
+      respond = !mshr_prefetch[op_mshr];
+      respond_banks = !mshr_error[op_mshr];
+      respond_kind = MEM_READ_LINE;
+      respond_error = mshr_error[op_mshr];
+    end else if (read_hit) begin
+      respond = 1'b1;
+      respond_banks = (op_req_kind == MEM_READ_LINE);
+    end else if (read_miss) begin
+      respond = (op_req_kind == MEM_PREFETCH);
+    end else if (((write_hit || write_miss) && accept) || (pipe_state == PIPE_WRITE)) begin
+      respond = 1'b1;
+    end else if (io_write) begin
+      respond = 1'b1;
+    end
+  end
+
+  // tag port: the walk, the lookup read and its write back
+  always_comb begin
+    tag_wdata = tag_rdata;
+    if (do_fill) begin
+      tag_wdata[mshr_way[op_mshr]] = '{valid: !mshr_error[op_mshr], dirty: 1'b0, tag: op_tag};
+    end else if (read_miss) begin
+      tag_wdata[victim_way].valid = 1'b0;
+      tag_wdata[victim_way].dirty = 1'b0;
+    end else if (write_hit) begin
+      tag_wdata[hit_way].dirty = 1'b1;
+    end else if (write_miss) begin
+      tag_wdata[victim_way] = '{valid: 1'b1, dirty: 1'b1, tag: op_tag};
+    end
+    tag_en   = 1'b0;
+    tag_we   = 1'b0;
+    tag_addr = op_set;
+    if (walking) begin
+      tag_en = 1'b1;
+      tag_we = 1'b1;
+      tag_addr = walk_set;
+      tag_wdata = '0;
+    end else if (start_fill || start_port) begin
+      tag_en = 1'b1;
+      tag_addr = start_fill ? set_of(mshr_line[fill_id]) :
+          set_of(port_addr[pick_port][PADDR_W-1:LINE_OFFSET_W]);
+    end else if (do_fill || read_miss || write_hit || write_miss) begin
+      tag_en = 1'b1;
+      tag_we = 1'b1;
+    end
+  end
+
+  // banks: the pipe first, fill beats in the other cycles
+  localparam int BeatPlaceWidth = SetWidth + L2WayWidth + BeatWidth;
+  localparam int ReadEntryWidth = AXI_ID_W + AXI_DATA_W + 1 + BeatPlaceWidth;
+
+  logic [ReadEntryWidth-1:0] read_push_data;
+  logic [ReadEntryWidth-1:0] read_pop_data;
+  l2_mshr_id_t arrive_mshr;
+  logic [SetWidth+L2WayWidth-1:0] beat_index;
+  logic [BeatWidth-1:0] beat_number;
+  logic read_push_ready;
+  logic read_pop_valid;
+  logic read_pop;
+  logic [AXI_ID_W-1:0] beat_id;
+  beat_t beat_data;
+  logic beat_error;
+  logic beat_uncached;
+  l2_mshr_id_t beat_mshr;
+  logic banks_free;
+  logic pipe_banks;
+  logic write_now;
+  logic bank_valid_q;
+  logic bank_write_q;
+  logic [SetWidth+L2WayWidth-1:0] bank_index_q;
+
+  // a beat's place in the banks is found as it arrives, beats of one id being in order
+  assign arrive_mshr = axi.rid[L2MshrWidth-1:0];
+  assign read_push_data = {
+    axi.rid,
+    axi.rdata,
+    (axi.rresp != AXI_RESP_OKAY),
+    set_of(mshr_line[arrive_mshr]),
+    mshr_way[arrive_mshr],
+    mshr_beat[arrive_mshr]
+  };
+  assign {beat_id, beat_data, beat_error, beat_index, beat_number} = read_pop_data;
+  assign beat_uncached = (beat_id == AXI_UNCACHED_ID);
+  assign beat_mshr = beat_id[L2MshrWidth-1:0];
+  // the banks are read or written the cycle after the lookup decides, from registers
+  assign banks_free = !bank_valid_q;
+  assign read_pop = read_pop_valid && (beat_uncached ? uc_response_go : banks_free);
+  assign write_now = write_hit || (write_miss && !victim_dirty);
+  assign pipe_banks = (do_fill && respond_banks && respond) || (read_hit && respond_banks) ||
+      evict || write_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_valid_q <= 1'b0;
+      bank_write_q <= 1'b0;
+    end else begin
+      bank_valid_q <= pipe_banks || (pipe_state == PIPE_WRITE);
+      bank_write_q <= write_now || (pipe_state == PIPE_WRITE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_state == PIPE_WRITE) begin
+      bank_index_q <= {op_set, pending_way};
+    end else if (do_fill) begin
+      bank_index_q <= {op_set, mshr_way[op_mshr]};
+    end else if (hit) begin
+      bank_index_q <= {op_set, hit_way};
+    end else begin
+      bank_index_q <= {op_set, victim_way};
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      bank_en[b] = 1'b0;
+      bank_we[b] = 1'b0;
+      bank_addr[b] = bank_index_q;
+      bank_wdata[b] = dcache.req_data[b*AXI_DATA_W+:AXI_DATA_W];
+      if (bank_valid_q) begin
+        bank_en[b] = 1'b1;
+        bank_we[b] = bank_write_q;
+      end else if (read_pop && !beat_uncached && (beat_number == BeatWidth'(b))) begin
+        bank_en[b] = 1'b1;
+        bank_we[b] = 1'b1;
+        bank_addr[b] = beat_index;
+        bank_wdata[b] = beat_data;
+      end
+    end
+  end
+
+  // the buffer's own ready already reflects its fill level
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(ReadBufferDepth+1)-1:0] read_count;
+  logic read_full;
+  logic read_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dgf_fifo #(
+      .DEPTH(ReadBufferDepth),
+      .WIDTH(ReadEntryWidth)
+  ) read_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(axi.rvalid && axi.rready),
+      .push_ready(read_push_ready),
+      .push_data (read_push_data),
+      .pop_valid (read_pop_valid),
+      .pop_ready (read_pop),
+      .pop_data  (read_pop_data),
+      .count     (read_count),
+      .full      (read_full),
+      .empty     (read_empty)
+  );
+
+  assign axi.rready = read_push_ready && !walking;
+
+  // pipe sequencing
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_state <= PIPE_IDLE;
+      rr_port <= 1'b0;
+      victim_pointer <= '0;
+    end else begin
+      case (pipe_state)
+        PIPE_IDLE: if (start_fill || start_port) pipe_state <= PIPE_LOOKUP;
+        PIPE_LOOKUP: pipe_state <= (write_miss && victim_dirty) ? PIPE_WRITE : PIPE_IDLE;
+        default: pipe_state <= PIPE_IDLE;
+      endcase
+      if (lookup && (op_kind == OP_PORT) && !(write_miss && victim_dirty)) begin
+        rr_port <= !op_port;
+      end
+      if (read_miss || write_miss) begin
+        victim_pointer <= victim_pointer + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    // the lookup works from a copy of the request, which the requester holds until ready
+    if (start_fill || start_port) begin
+      op_kind <= start_fill ? OP_FILL : OP_PORT;
+      op_port <= pick_port;
+      op_mshr <= fill_id;
+      op_kind_q <= port_kind[pick_port];
+      op_addr <= start_fill ? {mshr_line[fill_id], 6'd0} : port_addr[pick_port];
+      op_id <= port_id[pick_port];
+      op_size <= port_size[pick_port];
+    end
+    if (write_miss) begin
+      pending_way <= victim_way;
+    end
+  end
+
+  // ready follows the decision by a cycle, so no port input reaches a ready output
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= accept || (pipe_state == PIPE_WRITE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ready_port_q <= op_port;
+  end
+
+  always_comb begin
+    port_ready = '0;
+    port_ready[ready_port_q] = ready_q;
+  end
+
+  // miss status registers and fill beats
+  logic l2_miss_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_state <= '{default: L2_MSHR_FREE};
+      l2_miss_q  <= 1'b0;
+    end else begin
+      l2_miss_q <= read_miss;
+      if (read_miss) begin
+        mshr_state[mshr_free_id] <= L2_MSHR_SEND;
+      end
+      if (ar_take && !ar_take_uncached) begin
+        mshr_state[ar_mshr] <= L2_MSHR_WAIT;
+      end
+      if (read_pop && !beat_uncached && (beat_number == BeatWidth'(BEATS_PER_LINE - 1))) begin
+        mshr_state[beat_mshr] <= L2_MSHR_FILLED;
+      end
+      if (do_fill) begin
+        mshr_state[op_mshr] <= L2_MSHR_FREE;
+      end
+    end
+  end
+
+  // a free register takes the fields of every lookup; only its state says whether it holds them
+  always_ff @(posedge clk) begin
+    if (lookup) begin
+      mshr_line[mshr_free_id] <= op_line;
+      mshr_way[mshr_free_id] <= victim_way;
+      mshr_port[mshr_free_id] <= op_port;
+      mshr_req_id[mshr_free_id] <= op_id;
+      mshr_prefetch[mshr_free_id] <= (op_req_kind == MEM_PREFETCH);
+      mshr_error[mshr_free_id] <= 1'b0;
+      mshr_beat[mshr_free_id] <= '0;
+    end
+    if (axi.rvalid && axi.rready && (axi.rid != AXI_UNCACHED_ID)) begin
+      mshr_beat[arrive_mshr]  <= mshr_beat[arrive_mshr] + 1'b1;
+      mshr_error[arrive_mshr] <= mshr_error[arrive_mshr] || (axi.rresp != AXI_RESP_OKAY);
+    end
+  end
+
+  assign events.l2_miss = l2_miss_q;
+
+  // read address channel
+  logic [L2_MSHRS-1:0] send_vector;
+  logic [AXI_ID_W-1:0] ar_id_q;
+  paddr_t ar_addr_q;
+  logic [7:0] ar_len_q;
+  logic [2:0] ar_size_q;
+  logic [3:0] ar_cache_q;
+
+  always_comb begin
+    ar_mshr = '0;
+    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      send_vector[m] = (mshr_state[m] == L2_MSHR_SEND);
+      if (send_vector[m]) ar_mshr = l2_mshr_id_t'(m);
+    end
+  end
+
+  assign ar_take_uncached = uc_read_busy && !uc_read_sent;
+  assign ar_take = !walking && (!ar_valid_q || axi.arready) && (ar_take_uncached || (|send_vector));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_take) begin
+      ar_valid_q <= 1'b1;
+    end else if (axi.arready) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      if (ar_take_uncached) begin
+        ar_id_q <= AXI_UNCACHED_ID;
+        ar_addr_q <= uc_read_addr;
+        ar_len_q <= '0;
+        ar_size_q <= {1'b0, uc_read_size};
+        ar_cache_q <= AxiCacheDevice;
+      end else begin
+        ar_id_q <= AXI_ID_W'(ar_mshr);
+        ar_addr_q <= {mshr_line[ar_mshr], 6'd0};
+        ar_len_q <= AxiLineLength;
+        ar_size_q <= AxiLineSize;
+        ar_cache_q <= AxiCacheWriteBack;
+      end
+    end
+  end
+
+  assign axi.arvalid = ar_valid_q;
+  assign axi.arid = ar_id_q;
+  assign axi.araddr = ar_addr_q;
+  assign axi.arlen = ar_len_q;
+  assign axi.arsize = ar_size_q;
+  assign axi.arburst = AXI_BURST_INCR;
+  assign axi.arlock = 1'b0;
+  assign axi.arcache = ar_cache_q;
+  assign axi.arprot = AxiProt;
+
+  // uncached reads and writes
+  logic [BeatWidth-1:0] uc_lane;
+
+  assign uc_lane = op_addr[LINE_OFFSET_W-1:4];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_read_busy <= 1'b0;
+      uc_read_sent <= 1'b0;
+    end else begin
+      if (io_read) begin
+        uc_read_busy <= 1'b1;
+        uc_read_sent <= 1'b0;
+      end
+      if (ar_take && ar_take_uncached) begin
+        uc_read_sent <= 1'b1;
+      end
+      if (uc_response_go) begin
+        uc_read_busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (io_read) begin
+      uc_read_port <= op_port;
+      uc_read_id   <= op_id;
+      uc_read_addr <= op_addr;
+      uc_read_size <= op_size;
+    end
+  end
+
+  // responses: the pipe's own go out two cycles after the lookup, after the request's
+  // ready, and an uncached read's in a free cycle. fill beats leave the banks alone
+  // while a line waits in the read data
+  assign uc_response_go = read_pop_valid && beat_uncached && !resp_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+      resp_valid_q <= 1'b0;
+      line_gap <= '0;
+      gap_ok <= '1;
+    end else begin
+      hold_valid_q <= respond;
+      resp_valid_q <= hold_valid_q;
+      line_gap <= line_gap_next;
+      for (int p = 0; p < L2Ports; p++) begin
+        gap_ok[p] <= (line_gap_next[p] <= 3'(LineResponseGap - 2));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < L2Ports; p++) begin
+      line_gap_next[p] = (line_gap[p] != '0) ? line_gap[p] - 1'b1 : '0;
+    end
+    if (respond && (respond_kind == MEM_READ_LINE)) begin
+      line_gap_next[do_fill?mshr_port[op_mshr] : op_port] = 3'(LineResponseGap);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (respond) begin
+      hold_port_q  <= do_fill ? mshr_port[op_mshr] : op_port;
+      hold_kind_q  <= respond_kind;
+      hold_id_q    <= do_fill ? mshr_req_id[op_mshr] : op_id;
+      hold_error_q <= respond_error;
+    end
+    resp_port_q  <= hold_port_q;
+    resp_kind_q  <= hold_kind_q;
+    resp_id_q    <= hold_id_q;
+    resp_error_q <= hold_error_q;
+  end
+
+  logic [L2Ports-1:0] out_valid;
+  mem_kind_e [L2Ports-1:0] out_kind;
+  logic [L2Ports-1:0][L2_REQ_ID_W-1:0] out_id;
+  logic [L2Ports-1:0] out_error;
+  logic [LINE_BYTES*8-1:0] out_data;
+
+  always_comb begin
+    out_valid = '0;
+    out_kind = '{default: MEM_READ_IO};
+    out_id = '{default: uc_read_id};
+    out_error = '{default: beat_error};
+    if (resp_valid_q) begin
+      out_valid[resp_port_q] = 1'b1;
+      out_kind[resp_port_q] = resp_kind_q;
+      out_id[resp_port_q] = resp_id_q;
+      out_error[resp_port_q] = resp_error_q;
+    end else if (uc_response_go) begin
+      out_valid[uc_read_port] = 1'b1;
+    end
+    out_data = resp_valid_q ? bank_rdata : {BEATS_PER_LINE{beat_data}};
+  end
+
+  assign icache.resp_valid = out_valid[0];
+  assign icache.resp_kind = out_kind[0];
+  assign icache.resp_id = out_id[0];
+  assign icache.resp_error = out_error[0];
+  assign icache.resp_data = out_data;
+  assign dcache.resp_valid = out_valid[1];
+  assign dcache.resp_kind = out_kind[1];
+  assign dcache.resp_id = out_id[1];
+  assign dcache.resp_error = out_error[1];
+  assign dcache.resp_data = out_data;
+
+  // axi writes and their responses
+  dgf_l2_writer writer (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .walking             (walking),
+      .evict               (evict),
+      .evict_candidate     (lookup),
+      .evict_line          ({tag_rdata[victim_way].tag, op_set}),
+      .evict_slot          (slot_free_id),
+      .line_data           (bank_rdata),
+      .io_write            (io_write),
+      .io_addr             (op_addr),
+      .io_size             (op_size),
+      .io_data             (dcache.req_data[uc_lane*AXI_DATA_W+:AXI_DATA_W]),
+      .io_strobes          (dcache.req_mask[uc_lane*AXI_STRB_W+:AXI_STRB_W]),
+      .wb_busy             (wb_busy),
+      .slot_busy           (slot_busy),
+      .slot_line           (slot_line),
+      .uc_write_full       (uc_write_full),
+      .uc_write_outstanding(uc_write_outstanding),
+      .awid                (axi.awid),
+      .awaddr              (axi.awaddr),
+      .awlen               (axi.awlen),
+      .awsize              (axi.awsize),
+      .awcache             (axi.awcache),
+      .awvalid             (axi.awvalid),
+      .awready             (axi.awready),
+      .wdata               (axi.wdata),
+      .wstrb               (axi.wstrb),
+      .wlast               (axi.wlast),
+      .wvalid              (axi.wvalid),
+      .wready              (axi.wready),
+      .bid                 (axi.bid),
+      .bresp               (axi.bresp),
+      .bvalid              (axi.bvalid),
+      .bready              (axi.bready),
+      .buserr              (buserr)
+  );
+
+  assign axi.awburst = AXI_BURST_INCR;
+  assign axi.awlock  = 1'b0;
+  assign axi.awprot  = AxiProt;
+
+endmodule
