@@ -1,0 +1,176 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers given only
+the requirements and the architecture. Each finding below was shown with
+a concrete failing case, and the architecture was changed before any RTL
+was written. Tests under ``dv/tests/cases/`` are top-level programs, and
+``tb_<unit>`` names a unit testbench.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A load misses after its speculative wakeup has set the rename
+       scoreboard. A consumer dispatched much later sees the register
+       ready, issues outside the load shadow and reads an unwritten
+       value. A consumer in dispatch in the very cycle of the wakeup
+       misses it and never issues.
+     - high
+     - A cancel clears the ready bit in every queue entry and in the
+       scoreboard. Every stage between the scoreboard read and the queue
+       write applies the wakeups and cancels of its cycle.
+     - ``dv/tests/cases/directed/dr1_load_miss_late_consumer.S``, ``tb_rename``
+   * - DR-2
+     - ALU op A is denied a read port and replays, but B, woken by A one
+       cycle earlier, takes A's value from an empty bypass and commits a
+       wrong result.
+     - high
+     - A port denial cancels A's destination like a load miss. A queue
+       entry is freed only when every producer it took from the bypass
+       has won its ports.
+     - ``dv/tests/cases/directed/dr2_port_pressure.S`` and the random programs, with the assertion
+       that every bypassed operand's producer reached EX
+   * - DR-3
+     - A rename group in R1 reads x5 while the group ahead of it in R2,
+       which writes x5, has not yet written the map, so it gets the old
+       mapping.
+     - high
+     - R1 compares its sources with the destinations of the group in R2
+       and takes their new registers.
+     - ``tb_rename``, dependences across consecutive groups
+   * - DR-4
+     - ``sw t0,0(a0)`` and ``sw t1,4(a0)`` drain back to back. The second
+       read-modify-write reads the word before the first has written it
+       and restores the old bytes.
+     - high
+     - Committed stores to one word are merged. A drain in flight
+       forwards its word to the next drain of that word, and a store
+       stays visible to loads until its write lands.
+     - ``dv/tests/cases/directed/subword.c``, LSU pipeline model
+   * - DR-5
+     - A committed device store waits in the store queue while a younger
+       device load becomes oldest and reaches AXI first. A device load to
+       a stored address takes forwarded data.
+     - medium
+     - An I/O load waits until no older store remains and never
+       forwards. The L2 issues an uncached read only after the responses
+       of older uncached writes.
+     - ``dv/tests/cases/directed/io_order.S`` with the ordering-checking device, message model
+   * - DR-6
+     - An AMO writes memory, then ``mtip`` rises before it commits. The
+       trap is taken before the AMO, which runs again after ``mret`` and
+       adds twice. SC and the D-bit update fail the same way.
+     - high
+     - Once a head macro-op with a side effect has been sent, interrupts
+       wait until it commits.
+     - ``dv/tests/cases/directed/amo_sc_irq_sweep.S``, sweeping ``mtip`` across every cycle of an
+       AMO and an SC
+   * - DR-7
+     - A speculative I-cache miss to a line that JIT code has just
+       written is in flight when ``fence.i`` invalidates. The stale
+       refill is installed and old code runs.
+     - high
+     - ``fence.i`` holds fetch until both miss registers and the prefetch
+       are idle, then invalidates.
+     - ``dv/tests/cases/directed/fencei.S``, with the refill delayed by the memory model
+   * - DR-8
+     - A committed store misses and its fill returns SLVERR. No
+       instruction can take the fault, the store-queue head is stuck and
+       the next fence hangs.
+     - high
+     - The store is dropped, the error is recorded in ``mbuserr`` and the
+       bus-error interrupt is raised.
+     - ``dv/tests/cases/directed/dr8_store_fill_error.S``, message model
+   * - DR-9
+     - In Sv48, ``ld a0,0(a1)`` with a1 = ``0x0001_0000_0000_0000`` must
+       fault, but a 48-bit address cannot carry the value for ``stval``.
+       Bare mode loses the check above 2\ :sup:`40`.
+     - medium
+     - Addresses carry an invalid flag computed from the full 64-bit sum
+       or target. ``xtval`` and, for fetch faults, ``xepc`` hold the full
+       64-bit value from one exception-value register.
+     - ``dv/tests/cases/directed/noncanonical.S``, loads, stores and jumps in bare, Sv39 and
+       Sv48
+   * - DR-10
+     - The RF stage must find bypasses, rank nine requests onto six
+       ports, read a 144-entry file and select bypasses, about 3.1 ns
+       against 2.5 ns.
+     - high
+     - RF is split into RF1 (port allocation) and RF2 (read). The
+       mispredict path becomes 12 cycles and the load shadow 3.
+     - Synthesis timing of the issue unit, mispredict and load-to-use
+       latency tests
+   * - DR-11
+     - The register files with their ports come to about 100k cells and
+       rename to about 26k, against shares of 85k and 25k, and the total
+       passes 500k.
+     - high
+     - Shares reset from these counts. A branch ends its rename group, so
+       checkpoints take the group-end map. Other shares cut. Each unit is
+       synthesized alone early.
+     - Synthesis run per unit and for the core
+   * - DR-12
+     - The D-cache tags are a one-port macro read by every load, so a
+       drain cannot read them beside a load. A row holding all eight ways
+       with no write mask makes every store two full-row accesses.
+     - medium
+     - Tags then data, serially, with the data banked by way. Drains read
+       tags in cycles without a load, and stores to one word are merged.
+     - ``dv/tests/cases/directed/dr12_store_load_mix.c``, synthesis run of the D-cache
+   * - DR-13
+     - The branch-free filter is read in P1 together with the arrays it
+       should gate, so it gates nothing. Moving it to P0 breaks the
+       timing of the taken-branch loop.
+     - medium
+     - The filter is looked up in P1 for the next sequential block and
+       gates that block's array reads.
+     - Array-enable check in the front-end test, synthesis timing of the
+       fetch unit
+
+Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
+the AXI interconnect, a back-end redirect starts P0 and F1 together, the
+compare and branch fusion rule names the branch's source, and the
+dividers announce completion early so the shared write port can be
+reserved.
+
+Second review
+-------------
+
+A second pass over the revised architecture found four more cases. Each was fixed
+with the rule below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Failing case
+     - Rule
+   * - A load younger than an SC or AMO takes the atomic's operand from
+       the store queue as if it were memory data.
+     - Store-queue entries of SC and AMO never forward. A younger load
+       that overlaps one waits until the atomic has completed and then
+       reads the cache.
+   * - A wrong-path fetch reads a device register and changes its state.
+     - I/O regions are not executable. A fetch there sends no request and
+       carries an instruction access fault, taken only if the instruction
+       commits. ``reset_vector`` must lie in a main-memory range.
+   * - ``sfence.vma`` by address misses 4 KiB entries that were split from
+       a superpage, so a stale translation survives.
+     - Entries split from a superpage are marked in the L1 and L2 TLBs,
+       and an address-specific ``sfence.vma`` also flushes every marked
+       entry.
+   * - A divider finishes in the cycle a fixed-latency operation writes
+       the shared integer write port, and one result is lost.
+     - The dividers reserve their write slot in the same reservation
+       table at least six cycles before writing, and hold the result and
+       its wakeup until a slot is free.

@@ -1,0 +1,64 @@
+MURPHI_DIR := model
+MURPHI_BUILD := build/model
+MURPHI_CFLAGS := -O2 -mcx16
+MURPHI_TIMEOUT := 600
+
+# lsu pipeline sizes checked, as loads-stores-words
+MURPHI_LSU_SIZES := 1-2-1 2-1-1
+
+MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB WAIT_UC_WRITES DROP_FAILED_STORE
+MURPHI_LSU_RULES := LQ_ADDR_AT_AG KEEP_LANDED_DATA DRAIN_BYPASS ATOMIC_NO_FORWARD STA_SEARCH
+
+MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass \
+	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
+
+MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail)
+
+.PHONY: model-variants
+
+MODEL_TARGETS += $(MURPHI_RUNS)
+
+model-variants: $(MURPHI_VARIANTS)
+
+$(MURPHI_BUILD):
+	mkdir -p $@
+
+# sized copies of the lsu model
+$(MURPHI_BUILD)/lsu_pipe_%.m: $(MURPHI_DIR)/dgf_lsu_pipe.m | $(MURPHI_BUILD)
+	sed -e 's/^  LQ_SIZE: [0-9]*;/  LQ_SIZE: $(word 1,$(subst -, ,$*));/' \
+	    -e 's/^  SQ_SIZE: [0-9]*;/  SQ_SIZE: $(word 2,$(subst -, ,$*));/' \
+	    -e 's/^  WORDS: [0-9]*;/  WORDS: $(word 3,$(subst -, ,$*));/' $< > $@
+
+$(MURPHI_BUILD)/mem_msg.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
+	cp $< $@
+
+# copies with one design rule switched off
+$(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+$(MURPHI_BUILD)/lsu_pipe_no_%.m: $(MURPHI_DIR)/dgf_lsu_pipe.m | $(MURPHI_BUILD)
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+$(MURPHI_BUILD)/%.c: $(MURPHI_BUILD)/%.m
+	rumur --quiet --output $@ $<
+
+$(MURPHI_BUILD)/%.bin: $(MURPHI_BUILD)/%.c
+	$(CC) $(MURPHI_CFLAGS) -o $@ $< -lpthread
+
+$(MURPHI_BUILD)/%.pass: $(MURPHI_BUILD)/%.bin
+	timeout $(MURPHI_TIMEOUT) ./$< > $(MURPHI_BUILD)/$*.log 2>&1 || \
+	  { tail -n 40 $(MURPHI_BUILD)/$*.log; echo "model $* failed"; exit 1; }
+	grep -q 'No error found' $(MURPHI_BUILD)/$*.log
+	grep -E 'states, .* fired' $(MURPHI_BUILD)/$*.log | tee $@
+
+# a variant passes when the checker finds an error, not when it times out
+$(MURPHI_BUILD)/%.fail: $(MURPHI_BUILD)/%.bin
+	status=0; timeout $(MURPHI_TIMEOUT) ./$< > $(MURPHI_BUILD)/$*.log 2>&1 || status=$$?; \
+	  if [ $$status -ne 1 ]; then echo "variant $* not caught (status $$status)"; exit 1; fi
+	sed -n '/error trace for the error/{n;n;p;q}' $(MURPHI_BUILD)/$*.log | tee $@
+	test -s $@
+
+.PRECIOUS: $(MURPHI_BUILD)/%.m $(MURPHI_BUILD)/%.c $(MURPHI_BUILD)/%.bin
