@@ -252,59 +252,60 @@ model's comparison passes and the stated AXI order holds.
    * - Test
      - Rule
      - Program and expected result
-   * - ``mem_dc_wb_refill``
+   * - ``dv/tests/cases/directed/mem_dc_wb_refill.S``
      - ``WAIT_DC_WB``
      - Store to line A. Load eight more lines of A's D-cache set, so A is
        evicted dirty, then load A at once. The load returns the stored
        value. Without the rule the fill request overtakes the write-back
        and the L2 receives a write-back of a line it is filling.
-   * - ``mem_axi_wb_refill``
+   * - ``dv/tests/cases/directed/mem_axi_wb_refill.S``
      - ``WAIT_AXI_WB``
      - Store to line A, then touch sixteen lines at a 64 KiB stride so A
        leaves the D-cache and the L2, with write responses delayed by 200
        cycles, then load A. The load returns the stored value and no read
        of A is issued before the write response of A's write-back.
-   * - ``dr5_io_order``
+   * - ``dv/tests/cases/directed/io_order.S``,
+       ``dv/tests/cases/directed/dr5_io_order_delayed.S``
      - ``WAIT_UC_WRITES``
      - Store to a register of the ordering-checking device and load it
        back at once, with write responses delayed. The load returns the
        stored value and its read follows the write response on AXI.
-   * - ``dr8_store_fill_error``
+   * - ``dv/tests/cases/directed/dr8_store_fill_error.S``
      - ``DROP_FAILED_STORE``
      - A committed store misses and the memory model answers its fill
        with SLVERR. Then ``fence``. The fence completes, ``mbuserr``
        holds kind 3 and the line address, and the bus-error interrupt is
        taken once enabled. Without the rule the store-queue head never
        moves.
-   * - ``lsu_sta_same_cycle``
+   * - ``dv/tests/cases/directed/lsu_sta_same_cycle.S``
      - ``LQ_ADDR_AT_AG``
      - A store whose address comes from a divide, then a load of the same
        bytes whose address is ready. Sweep the number of independent
        instructions between them from 0 to 16 so the STA meets every
        stage of the load. The load returns the store data after a flush.
-   * - ``lsu_forward_landing``
+   * - ``dv/tests/cases/directed/lsu_forward_landing.S``
      - ``KEEP_LANDED_DATA``
      - A store to A, then a series of loads of A issued one per cycle
        from its commit onward, so one load matches the store in DC1 in the
        cycle its write lands. Every load returns the stored bytes.
-   * - ``dr4_subword_merge``
+   * - ``dv/tests/cases/directed/dr4_drain_sweep.S``
      - ``DRAIN_BYPASS``
      - ``sb`` to byte 0 of a word, then ``sb`` to byte 1 of the same word
        whose data waits on a divide. Sweep the divide's operands so that
        the second store commits in every cycle around the first one's
        drain, including back to back and unmerged. A following load of
        the word sees both new bytes.
-   * - ``lsu_amo_then_load``
+   * - ``dv/tests/cases/directed/lsu_amo_then_load.S``
      - ``ATOMIC_NO_FORWARD``
      - ``amoadd.d`` to A, then ``ld`` of A right behind it, also with the
        load's address ready before the AMO's. The load returns the sum,
        never the AMO operand.
-   * - ``lsu_store_address_late``
+   * - ``dv/tests/cases/directed/lsu_store_address_late.S``
      - ``STA_SEARCH``
      - A store whose address is late (after a load miss), then a
        younger load of the same bytes that the predictor does not name.
        The load returns the store data after a flush at the head.
-   * - ``lsu_miss_evicted_before_replay``
+   * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded
        in a loop, so A can be evicted between its refill and the load's
