@@ -1,6 +1,8 @@
 # simulator
 SIM := poppy
 SIM_FLAGS :=
+# one thread a run, since the test suite runs one simulation per core
+SIM_TEST_FLAGS := --threads 1
 
 # $(call sim_run,file lists,C sources and their options,top,seed,more options)
 sim_run = $(SIM) sim $(SIM_FLAGS) $(addprefix -f ,$(1)) $(2) --top $(3) --seed $(4) $(5)
