@@ -379,6 +379,9 @@ module dgf_tb_commit_monitor
     expected_pc_known = 1'b1;
   endfunction
 
+  bit trace_on;
+  initial trace_on = $test$plusargs("trace");
+
   always @(posedge clk) begin
     if (!rst_n) begin
       expected_pc = reset_pc;
@@ -397,6 +400,10 @@ module dgf_tb_commit_monitor
         fail("retire valid is unknown");
       end else if (!failed) begin
         for (int slot = 0; slot < Slots; slot++) begin
+          if (retire.valid[slot] && trace_on) begin
+            $display("trace %0d slot %0d pc %016h insn %08h%s", cycle, slot, retire.pc[slot],
+                     retire.insn[slot], retire.fused[slot] ? " fused" : "");
+          end
           if (retire.valid[slot] && !failed) check_slot(slot);
         end
         if (retire.trap_valid && !failed) begin

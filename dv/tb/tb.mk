@@ -79,3 +79,19 @@ tb-cov-run: $(TB_COV_BIN) tb-check-elf
 	$(TB_COV_BIN) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(TB_BUILD)/coverage/$(TB_NAME).$(TB_SEED).dat $(TB_PLUSARGS) \
 	  > $(TB_LOG).cov.log 2>&1; $(call TB_VERDICT,$(TB_LOG).cov.log)
+
+# every program runs on the core as the test core_<name>, with the testbench
+# arguments named on the first line of its source
+TB_TEST_RTL := rtl/dgf_core.f dv/checkers/dgf_core_chk.f
+tb_source = $(firstword $(wildcard $(TESTS_CASES)/kernels/$(1).c $(TESTS_CASES)/directed/$(1).S \
+  $(TESTS_CASES)/directed/$(1).c))
+tb_args = $(if $(call tb_source,$(1)),$(shell sed -n '1s/^.*tb-args: //p' $(call tb_source,$(1))))
+
+define core_test
+TESTS += core_$(1)
+TEST_DEPS_core_$(1) = $(TB_DPI_LIB) $(TESTS_BUILD)/$(1).elf
+TEST_CMD_core_$(1) = $$(call sim_run,$(TB_TEST_RTL) $(TB_F),$$(call sim_dpi_lib,$(TB_DPI_LIB)) \
+  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$(1).elf $(call tb_args,$(1)))
+endef
+
+$(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))

@@ -210,7 +210,7 @@ module tb;
   dgf_tb_commit_monitor commits (
       .clk        (clk),
       .rst_n      (rst_n),
-      .retire     (dut.retire),
+      .retire     (dut.u_retire_probe.retire),
       .reset_pc   (64'(reset_vector)),
       .meip       (meip),
       .seip       (seip),

@@ -248,8 +248,8 @@ module dgf_rob_csr
     end
   end
 
-  // the trace shows pmpaddr as stored, before the grain is applied
-  assign trace_value = (trace_addr[11:4] == 8'h3B) ? XLEN'(pmpaddr[trace_addr[3:0]]) : lookup_value;
+  // the trace shows every csr as a read would return it
+  assign trace_value = lookup_value;
 
   // access checks
   logic access_illegal;
