@@ -19,6 +19,12 @@ module dgf_lsu
     dgf_exec_if.pipe       exec_std,
     dgf_wb_if.source       wb_ld,
     dgf_wb_if.source       wb_ld_fp,
+    dgf_wb_if.sink         wb_alu0,
+    dgf_wb_if.sink         wb_alu1,
+    dgf_wb_if.sink         wb_alubr,
+    dgf_wb_if.sink         wb_shared,
+    dgf_wb_if.sink         wb_fp0,
+    dgf_wb_if.sink         wb_fp1,
     dgf_complete_if.source done_ld,
     dgf_complete_if.source done_st,
     dgf_wakeup_if.lsu      wakeup,
@@ -43,14 +49,29 @@ module dgf_lsu
   assign commit_load  = commit.valid & commit.load;
   assign commit_store = commit.valid & commit.store;
 
-  // bypass from the load pipe's own write ports
-  xlen_t bypass_int;
-  xlen_t bypass_fp;
+  // bypass: a result is taken from its write port in the cycle it is written
+  xlen_t [NUM_INT_WB-1:0] int_results;
+  xlen_t [NUM_FP_WB-1:0] fp_results;
 
-  always_ff @(posedge clk) begin
-    bypass_int <= wb_ld.data;
-    bypass_fp  <= wb_ld_fp.data;
-  end
+  assign int_results[IWB_ALU0]   = wb_alu0.data;
+  assign int_results[IWB_ALU1]   = wb_alu1.data;
+  assign int_results[IWB_ALUBR]  = wb_alubr.data;
+  assign int_results[IWB_LD]     = wb_ld.data;
+  assign int_results[IWB_SHARED] = wb_shared.data;
+  assign fp_results[FWB_FP0]     = wb_fp0.data;
+  assign fp_results[FWB_FP1]     = wb_fp1.data;
+  assign fp_results[FWB_LD]      = wb_ld_fp.data;
+
+  function automatic xlen_t int_result(logic [2:0] port, xlen_t [NUM_INT_WB-1:0] results);
+    return (int'(port) < NUM_INT_WB) ? results[port] : '0;
+  endfunction
+
+  function automatic xlen_t fp_result(logic [2:0] port, xlen_t [NUM_FP_WB-1:0] results);
+    return (int'(port) < NUM_FP_WB) ? results[port[1:0]] : '0;
+  endfunction
+
+  xlen_t ld_bypass;
+  assign ld_bypass = int_result(exec_ld.src1_port, int_results);
 
   assign exec_ld.busy  = 1'b0;
   assign exec_sta.busy = 1'b0;
@@ -380,7 +401,7 @@ module dgf_lsu
       .clk(clk),
       .rst_n(rst_n),
       .exec_ld(exec_ld),
-      .bypass_data(bypass_int),
+      .bypass_data(ld_bypass),
       .ls_priv(ls_priv),
       .satp_mode(satp_mode),
       .kill_valid(kill_valid),
@@ -461,12 +482,24 @@ module dgf_lsu
       .done_replay(load_done_replay)
   );
 
-  assign wb_ld.valid    = wb_int;
-  assign wb_ld.pdst     = wb_pdst;
-  assign wb_ld.data     = wb_data;
-  assign wb_ld_fp.valid = wb_fp;
-  assign wb_ld_fp.pdst  = wb_pdst;
-  assign wb_ld_fp.data  = wb_data;
+  // the write port is a stage after DC3, which is where issue expects the
+  // result: four cycles after the load's wakeup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_ld.valid    <= 1'b0;
+      wb_ld_fp.valid <= 1'b0;
+    end else begin
+      wb_ld.valid    <= wb_int;
+      wb_ld_fp.valid <= wb_fp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wb_ld.pdst    <= wb_pdst;
+    wb_ld.data    <= wb_data;
+    wb_ld_fp.pdst <= wb_pdst;
+    wb_ld_fp.data <= wb_data;
+  end
 
   // store data
   function automatic logic store_dies(sq_id_t id, logic kill_now, sq_id_t kill_id, logic flush_now);
@@ -474,7 +507,8 @@ module dgf_lsu
   endfunction
 
   assign std_data = !exec_std.src2_bypass ? exec_std.src2 :
-      exec_std.uop.psrc2_fp ? bypass_fp : bypass_int;
+      exec_std.uop.psrc2_fp ? fp_result(exec_std.src2_port, fp_results) :
+                              int_result(exec_std.src2_port, int_results);
   assign std_valid = exec_std.valid && !store_dies(
       exec_std.uop.sq, kill_valid, branch.sq, flush.valid
   );
@@ -482,7 +516,8 @@ module dgf_lsu
   xlen_t sta_base;
   xlen_t sta_sum;
 
-  assign sta_base = exec_sta.src1_bypass ? bypass_int : exec_sta.src1;
+  assign sta_base = exec_sta.src1_bypass ? int_result(exec_sta.src1_port, int_results) :
+                                           exec_sta.src1;
   assign sta_sum = sta_base + {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
 
 
@@ -687,16 +722,23 @@ module dgf_lsu
     end
   end
 
-  always_comb begin
-    done_ld.valid  = load_done_valid || report_on_ld;
-    done_ld.rob    = load_done_valid ? load_done_rob : report_rob;
-    done_ld.part   = load_done_valid ? load_done_part : report_part;
-    done_ld.exc    = load_done_valid ? load_done_exc : '{valid: 1'b0, cause: EXC_LOAD_ACCESS};
-    done_ld.tval   = load_done_tval;
-    done_ld.fflags = '0;
-    done_ld.replay = load_done_valid && load_done_replay;
-    done_ld.taken  = 1'b0;
+  // completions leave with the write port's stage, so a load never completes
+  // before its register is written
+  always_ff @(posedge clk) begin
+    if (!rst_n) done_ld.valid <= 1'b0;
+    else done_ld.valid <= load_done_valid || report_on_ld;
   end
+
+  always_ff @(posedge clk) begin
+    done_ld.rob    <= load_done_valid ? load_done_rob : report_rob;
+    done_ld.part   <= load_done_valid ? load_done_part : report_part;
+    done_ld.exc    <= load_done_valid ? load_done_exc : '{valid: 1'b0, cause: EXC_LOAD_ACCESS};
+    done_ld.tval   <= load_done_tval;
+    done_ld.replay <= load_done_valid && load_done_replay;
+  end
+
+  assign done_ld.fflags = '0;
+  assign done_ld.taken  = 1'b0;
 
   // head unit: io loads, lr, sc and amos at the rob head
 

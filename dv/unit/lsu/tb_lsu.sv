@@ -26,6 +26,12 @@ module tb_lsu;
   dgf_exec_if exec_std ();
   dgf_wb_if wb_ld ();
   dgf_wb_if wb_ld_fp ();
+  dgf_wb_if wb_alu0 ();
+  dgf_wb_if wb_alu1 ();
+  dgf_wb_if wb_alubr ();
+  dgf_wb_if wb_shared ();
+  dgf_wb_if wb_fp0 ();
+  dgf_wb_if wb_fp1 ();
   dgf_complete_if done_ld ();
   dgf_complete_if done_st ();
   dgf_wakeup_if wakeup ();
@@ -48,6 +54,12 @@ module tb_lsu;
       .exec_std (exec_std.pipe),
       .wb_ld    (wb_ld.source),
       .wb_ld_fp (wb_ld_fp.source),
+      .wb_alu0  (wb_alu0.sink),
+      .wb_alu1  (wb_alu1.sink),
+      .wb_alubr (wb_alubr.sink),
+      .wb_shared(wb_shared.sink),
+      .wb_fp0   (wb_fp0.sink),
+      .wb_fp1   (wb_fp1.sink),
       .done_ld  (done_ld.source),
       .done_st  (done_st.source),
       .wakeup   (wakeup.lsu),
@@ -397,10 +409,6 @@ module tb_lsu;
 
   // sampling, at the rising edge
   bit announce_seen;
-  bit last_wb_int;
-  bit last_wb_fp;
-  logic [63:0] last_wb_int_data;
-  logic [63:0] last_wb_fp_data;
   bit commit_pending;
   int commit_slot_op[COMMIT_WIDTH];
   bit commit_slot_valid[COMMIT_WIDTH];
@@ -422,10 +430,6 @@ module tb_lsu;
         completion(done_ld.rob, done_ld.part, done_ld.exc, done_ld.tval, done_ld.replay);
       if (done_st.valid)
         completion(done_st.rob, done_st.part, done_st.exc, done_st.tval, done_st.replay);
-      last_wb_int = wb_ld.valid;
-      last_wb_int_data = wb_ld.data;
-      last_wb_fp = wb_ld_fp.valid;
-      last_wb_fp_data = wb_ld_fp.data;
       if (wb_ld.valid) capture(wb_ld.pdst, wb_ld.data, 1'b0);
       if (wb_ld_fp.valid) capture(wb_ld_fp.pdst, wb_ld_fp.data, 1'b1);
 
@@ -1060,9 +1064,9 @@ module tb_lsu;
     exec_std.uop = u;
     exec_std.src2 = op_data[i];
     exec_std.src2_bypass = 0;
-    // now and then take the data from the load pipe's result of the last cycle
-    if (chance(30) && (op_fp[i] ? last_wb_fp : last_wb_int)) begin
-      op_data[i] = op_fp[i] ? last_wb_fp_data : last_wb_int_data;
+    // now and then take the data from the load pipe's write port of this cycle
+    if (chance(30) && (op_fp[i] ? wb_ld_fp.valid : wb_ld.valid)) begin
+      op_data[i] = op_fp[i] ? wb_ld_fp.data : wb_ld.data;
       exec_std.src2 = {$urandom, $urandom};
       exec_std.src2_bypass = 1;
       exec_std.src2_port = op_fp[i] ? 3'(FWB_LD) : 3'(IWB_LD);
