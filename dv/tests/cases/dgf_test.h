@@ -207,9 +207,14 @@ typedef struct {
 static inline dgf_mark_t dgf_mark(void) {
   dgf_mark_t mark;
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
-                   : "=r"(mark.instret), "=r"(mark.cycle));
+                   : "=r"(mark.instret), "=r"(mark.cycle)
+                   :
+                   : "memory");
   return mark;
 }
+
+/* the compiler must finish computing x here, inside the measured window */
+#define DGF_KEEP(x) __asm__ volatile("" : "+r"(x) : : "memory")
 
 static inline void dgf_perf_since(dgf_mark_t start) {
   dgf_mark_t end = dgf_mark();

@@ -51,6 +51,7 @@ int main(void) {
   void **cold = chase(&ring[0], STEPS);
   dgf_mark_t start = dgf_mark();
   void **warm = chase(&ring[0], STEPS);
+  DGF_KEEP(warm);
   dgf_perf_since(start);
 
   /* STEPS is a multiple of COUNT */

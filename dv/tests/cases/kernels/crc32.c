@@ -48,6 +48,7 @@ int main(void) {
   uint32_t cold = crc_table(buffer, LENGTH);
   dgf_mark_t start = dgf_mark();
   uint32_t warm = crc_table(buffer, LENGTH);
+  DGF_KEEP(warm);
   dgf_perf_since(start);
 
   if (cold != warm) return 3;

@@ -43,6 +43,7 @@ int main(void) {
   uint64_t cold = sum(array);
   dgf_mark_t start = dgf_mark();
   uint64_t warm = sum(array);
+  DGF_KEEP(warm);
   dgf_perf_since(start);
 
   if (cold != expected) return 1;
