@@ -70,7 +70,7 @@ module dgf_core
   dgf_ftq_if ftq ();
   dgf_packet_if packet ();
   dgf_predict_if predict ();
-  dgf_macro_if macro ();
+  dgf_macro_if macro_ops ();
   dgf_renamed_if renamed ();
 
   // allocation and issue
@@ -169,7 +169,7 @@ module dgf_core
       .rst_n  (rst_n),
       .packet (packet.decode),
       .predict(predict.decode),
-      .macro  (macro.source),
+      .macro  (macro_ops.source),
       .branch (branch.sink),
       .flush  (flush.sink),
       .csr    (csr.sink)
@@ -178,7 +178,7 @@ module dgf_core
   dgf_rename u_rename (
       .clk    (clk),
       .rst_n  (rst_n),
-      .macro  (macro.sink),
+      .macro  (macro_ops.sink),
       .renamed(renamed.source),
       .ready  (ready.sink),
       .commit (commit.sink),
