@@ -1,0 +1,20 @@
+bind dgf_intex dgf_intex_chk intex_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .muldiv_valid     (exec_muldiv.valid),
+    .muldiv_uop       (exec_muldiv.uop),
+    .muldiv_busy      (exec_muldiv.busy),
+    .alubr_valid      (exec_alubr.valid),
+    .csr_valid_q      (csr_valid_q),
+    .mul_alive        (mul_alive),
+    .div_alive        (div_alive),
+    .fp1_int_valid    (wb_fp1_int.valid),
+    .div_request      (wakeup.int_div_request),
+    .div_grant        (wakeup.int_div_grant),
+    .branch_valid     (branch.valid),
+    .branch_mispredict(branch.mispredict),
+    .branch_tag       (branch.tag),
+    .flush_valid      (flush.valid),
+    .done_valid       ({done_alu0.valid, done_alu1.valid, done_alubr.valid, done_muldiv.valid}),
+    .wb_valid         ({wb_alu0.valid, wb_alu1.valid, wb_alubr.valid})
+);

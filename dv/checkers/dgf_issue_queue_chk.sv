@@ -1,0 +1,59 @@
+module dgf_issue_queue_chk
+  import dgf_pkg::*;
+  import dgf_issue_pkg::*;
+#(
+    parameter int DEPTH   = 8,
+    parameter int SELECTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [QUEUE_WRITES-1:0] write_valid,
+    input logic [             3:0] used,
+    input logic [             3:0] free,
+
+    input logic [DEPTH-1:0]            valid_q,
+    input logic [DEPTH-1:0]            issued_q,
+    input logic [DEPTH-1:0][DEPTH-1:0] older_q,
+
+    input logic [SELECTS-1:0]                    select_valid,
+    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
+    input logic [SELECTS-1:0]                    release_valid,
+    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(used) + 32'(free) == DEPTH && 32'(used) == $countones(
+      valid_q
+  ))
+  else $error("%m: used %0d and free %0d disagree with the entries", used, free);
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(write_valid)) <= 32'(free))
+  else $error("%m: write into a full queue");
+
+  for (genvar k = 0; k < SELECTS; k++) begin : g_select
+    assert property (@(posedge clk) disable iff (!rst_n)
+        select_valid[k] |-> valid_q[select_index[k]] && !issued_q[select_index[k]])
+    else $error("%m: selected an empty or issued entry");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[k] |-> valid_q[release_index[k]] && issued_q[release_index[k]])
+    else $error("%m: released an entry that was not issued");
+  end
+
+  if (SELECTS > 1) begin : g_two
+    assert property (@(posedge clk) disable iff (!rst_n)
+        select_valid[0] && select_valid[1] |-> select_index[0] != select_index[1])
+    else $error("%m: one entry selected twice");
+  end
+
+  // the age matrix orders every pair of live entries one way
+  for (genvar i = 0; i < DEPTH; i++) begin : g_age
+    for (genvar j = i + 1; j < DEPTH; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_q[i] && valid_q[j] |-> older_q[i][j] != older_q[j][i])
+      else $error("%m: entries %0d and %0d not ordered", i, j);
+    end
+  end
+
+endmodule

@@ -1,0 +1,438 @@
+module dgf_issue_queue
+  import dgf_pkg::*;
+  import dgf_issue_pkg::*;
+#(
+    parameter pipe_e PIPE = PIPE_ALU0,
+    parameter int DEPTH = 8,
+    parameter int SELECTS = 1,
+    // write ports whose result the pipe itself can take in EX
+    parameter logic [NUM_INT_WB-1:0] INT_EX_PORTS = '1,
+    parameter logic [NUM_FP_WB-1:0] FP_EX_PORTS = '1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [QUEUE_WRITES-1:0] write_valid,
+    input  uop_t [QUEUE_WRITES-1:0] write_uop,
+    output logic [             3:0] used,
+    output logic [             3:0] free,
+
+    input wake_t   [  INT_WAKES-1:0] int_wake,
+    input wake_t   [   FP_WAKES-1:0] fp_wake,
+    input wake_t   [  INT_WAKES-1:0] int_wake_last,
+    input wake_t   [   FP_WAKES-1:0] fp_wake_last,
+    input cancel_t [INT_CANCELS-1:0] int_cancel,
+    input cancel_t                   fp_cancel,
+
+    input  logic    [SELECTS-1:0] select_block,
+    input  logic                  head_valid,
+    input  rob_id_t               head,
+    input  logic                  divide_ok,
+    input  logic                  int_short_ok,
+    input  logic                  int_long_ok,
+    input  logic                  fp_short_ok,
+    input  logic                  fp_long_ok,
+    output logic                  want_int_long,
+    output logic                  want_fp_long,
+
+    output logic [SELECTS-1:0]                                select_valid,
+    output logic [SELECTS-1:0][QUEUE_INDEX_W-1:0]             select_index,
+    output uop_t [SELECTS-1:0]                                select_uop,
+    output logic [SELECTS-1:0][         SRCS-1:0][       1:0] select_age,
+    output logic [SELECTS-1:0][         SRCS-1:0][PORT_W-1:0] select_port,
+
+    // the rest of a micro-op is read again in RF2, from its still valid entry
+    input  logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] payload_index,
+    output uop_t [SELECTS-1:0]                    payload_uop,
+
+    input logic [SELECTS-1:0]                    rearm_valid,
+    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] rearm_index,
+    input logic [SELECTS-1:0]                    retry_valid,
+    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] retry_index,
+    input logic [SELECTS-1:0]                    release_valid,
+    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index,
+
+    dgf_branch_if.sink branch,
+    dgf_flush_if.sink  flush
+);
+
+  localparam int CountW = 4;
+  localparam int IndexW = $clog2(DEPTH);
+
+  typedef logic [DEPTH-1:0] entry_mask_t;
+
+  logic        [       DEPTH-1:0]            valid_q;
+  logic        [       DEPTH-1:0]            issued_q;
+  uop_t        [       DEPTH-1:0]            uop_q;
+  src_state_t  [       DEPTH-1:0][ SRCS-1:0] src_q;
+  entry_mask_t [       DEPTH-1:0]            older_q;
+  uop_t        [       DEPTH-1:0]            payload_q;
+  brmask_t     [       DEPTH-1:0]            brmask_q;
+  logic        [       DEPTH-1:0]            entry_write;
+  uop_t        [       DEPTH-1:0]            entry_data;
+
+  logic        [       DEPTH-1:0]            valid_d;
+  logic        [       DEPTH-1:0]            issued_d;
+  uop_t        [       DEPTH-1:0]            uop_d;
+  src_state_t  [       DEPTH-1:0][ SRCS-1:0] src_d;
+  entry_mask_t [       DEPTH-1:0]            older_d;
+
+  logic        [       DEPTH-1:0]            kill;
+  logic        [QUEUE_WRITES-1:0][DEPTH-1:0] write_onehot;
+  logic        [QUEUE_WRITES-1:0]            write_found;
+
+  // fields the pipe never reads are dropped so their flops go away
+  localparam int PcHashLow = 2;
+  localparam int PcHashHigh = 9;
+
+  function automatic uop_t widen(uop_t u);
+    uop_t t;
+    t = u;
+    if (PIPE == PIPE_LD || PIPE == PIPE_ST) t.f.imm = {{20{u.f.imm[11]}}, u.f.imm[11:0]};
+    return t;
+  endfunction
+
+  function automatic uop_t trim(uop_t u);
+    uop_t t;
+    t = u;
+    if (PIPE != PIPE_ALUBR) begin
+      t.pred = '0;
+      t.f.br_cond = BR_EQ;
+      t.f.br_offset = '0;
+      t.f.csr_addr = '0;
+      t.brtag_valid = 1'b0;
+      t.brtag = '0;
+      t.f.rvc = 1'b0;
+      t.f.rvc2 = 1'b0;
+      t.f.fuse = FUSE_NONE;
+    end
+    if (PIPE != PIPE_ALUBR && PIPE != PIPE_ALU0 && PIPE != PIPE_ALU1 &&
+        PIPE != PIPE_LD && PIPE != PIPE_ST) begin
+      t.pc = '0;
+    end
+    // alu-br keeps the queue ids, which a mispredict hands to the lsu
+    if (PIPE != PIPE_LD && PIPE != PIPE_ST && PIPE != PIPE_ALUBR) begin
+      t.lq = '0;
+      t.sq = '0;
+    end
+    if (PIPE != PIPE_LD && PIPE != PIPE_ST) begin
+      t.f.mem_size = SIZE_B;
+      t.f.mem_unsigned = 1'b0;
+    end
+    if (PIPE != PIPE_FP0 && PIPE != PIPE_FP1 && PIPE != PIPE_MULDIV) begin
+      t.f.fp_fmt = FMT_S;
+      t.f.rm = '0;
+    end
+
+    // memory micro-ops carry a 12-bit offset, widened again on the way out;
+    // the load pipe reads only the pc bits of its prefetch hash, and stores
+    // need neither the pc nor a load queue id
+    if (PIPE == PIPE_LD || PIPE == PIPE_ST) t.f.imm = {20'd0, u.f.imm[11:0]};
+    if (PIPE == PIPE_LD) begin
+      t.pc = '0;
+      t.pc.addr[PcHashHigh:PcHashLow] = u.pc.addr[PcHashHigh:PcHashLow];
+    end
+    if (PIPE == PIPE_ST) begin
+      t.pc = '0;
+      t.lq = '0;
+      t.f.mem_unsigned = 1'b0;
+    end
+    if (PIPE == PIPE_ALUBR) t.pred.ftq = '0;
+    if (PIPE == PIPE_FP0 || PIPE == PIPE_FP1 || PIPE == PIPE_MULDIV) begin
+      t.f.imm = {29'd0, u.f.imm[2:0]};
+    end
+    if (PIPE != PIPE_FP0) begin
+      t.psrc3 = '0;
+      t.psrc3_valid = 1'b0;
+      t.psrc3_ready = 1'b1;
+    end
+    if (PIPE != PIPE_ST) t.part = UOP_MAIN;
+    t.pipe = PIPE;
+    t.f.serialize = 1'b0;
+    t.f.zero_idiom = 1'b0;
+    // readiness lives in the source state once an entry is written
+    t.psrc1_ready = 1'b1;
+    t.psrc2_ready = 1'b1;
+    t.psrc3_ready = 1'b1;
+    return t;
+  endfunction
+
+  function automatic logic src_needed(uop_t u, int s);
+    return lane_reads(lane_of(PIPE, u.part), u, s);
+  endfunction
+
+  // kills
+  brmask_t kill_mask;
+  assign kill_mask = (branch.valid && branch.mispredict) ? brmask_t'(1) << branch.tag : '0;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      kill[i] = flush.valid || |(uop_q[i].brmask & kill_mask);
+    end
+  end
+
+  // entries for this cycle's writes
+  always_comb begin
+    entry_mask_t taken;
+    taken = valid_q;
+    for (int w = 0; w < QUEUE_WRITES; w++) begin
+      write_onehot[w] = '0;
+      write_found[w]  = 1'b0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (!taken[i] && !write_found[w]) begin
+          write_onehot[w][i] = 1'b1;
+          write_found[w] = 1'b1;
+        end
+      end
+      if (write_valid[w]) taken = taken | write_onehot[w];
+    end
+  end
+
+  // source state
+  function automatic src_state_t wake_src(src_state_t current, preg_t preg, logic is_fp,
+                                          logic [1:0] age, wake_t [INT_WAKES-1:0] iw,
+                                          wake_t [FP_WAKES-1:0] fw);
+    src_state_t next;
+    next = current;
+    if (is_fp) begin
+      for (int w = 0; w < FP_WAKES; w++) begin
+        if (fw[w].valid && fw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: fw[w].port};
+      end
+    end else begin
+      for (int w = 0; w < INT_WAKES; w++) begin
+        if (iw[w].valid && iw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: iw[w].port};
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic cancelled(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
+                                     cancel_t fc);
+    logic hit;
+    hit = 1'b0;
+    if (is_fp) begin
+      hit = fc.valid && fc.pdst == preg;
+    end else begin
+      for (int c = 0; c < INT_CANCELS; c++) hit |= ic[c].valid && ic[c].pdst == preg;
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    valid_d  = valid_q;
+    issued_d = issued_q;
+    uop_d    = uop_q;
+    src_d    = src_q;
+    older_d  = older_q;
+
+    // resident entries
+    for (int i = 0; i < DEPTH; i++) begin
+      uop_d[i].brmask = clear_tag(uop_q[i].brmask, branch.valid, branch.tag);
+      for (int s = 0; s < SRCS; s++) begin
+        src_state_t st;
+        st = src_q[i][s];
+        if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
+        if (src_needed(uop_q[i], s)) begin
+          st = wake_src(st, src_preg(uop_q[i], s), src_fp(uop_q[i], s), AGE_EX, int_wake, fp_wake);
+          if (cancelled(src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel)) begin
+            st.ready = 1'b0;
+          end
+        end
+        src_d[i][s] = st;
+      end
+    end
+
+    // selected entries stay until they leave RF2
+    for (int l = 0; l < SELECTS; l++) begin
+      if (select_valid[l]) issued_d[select_index[l][IndexW-1:0]] = 1'b1;
+      if (rearm_valid[l]) issued_d[rearm_index[l][IndexW-1:0]] = 1'b0;
+      if (retry_valid[l]) issued_d[retry_index[l][IndexW-1:0]] = 1'b0;
+      if (release_valid[l]) valid_d[release_index[l][IndexW-1:0]] = 1'b0;
+    end
+
+    // new entries
+    for (int w = 0; w < QUEUE_WRITES; w++) begin
+      if (write_valid[w]) begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (write_onehot[w][i]) begin
+            uop_t u;
+            u = trim(write_uop[w]);
+            u.brmask = clear_tag(u.brmask, branch.valid, branch.tag);
+            valid_d[i] = 1'b1;
+            issued_d[i] = 1'b0;
+            uop_d[i] = u;
+            older_d[i] = valid_q;
+            if (w == 1 && write_valid[0]) older_d[i] = older_d[i] | write_onehot[0];
+            for (int j = 0; j < DEPTH; j++) older_d[j][i] = 1'b0;
+            for (int s = 0; s < SRCS; s++) begin
+              src_state_t st;
+              logic ready_in;
+              case (s)
+                0: ready_in = write_uop[w].psrc1_ready;
+                1: ready_in = write_uop[w].psrc2_ready;
+                default: ready_in = write_uop[w].psrc3_ready;
+              endcase
+              st = '{ready: 1'b1, age: AGE_FILE, port: '0};
+              if (src_needed(u, s)) begin
+                st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
+                st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last,
+                              fp_wake_last);
+                st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
+                if (cancelled(src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel)) begin
+                  st.ready = 1'b0;
+                end
+              end
+              src_d[i][s] = st;
+            end
+          end
+        end
+      end
+    end
+
+    for (int i = 0; i < DEPTH; i++) begin
+      if (kill[i]) valid_d[i] = 1'b0;
+    end
+  end
+
+  // readiness
+  logic [DEPTH-1:0] operands_ready;
+  logic [DEPTH-1:0] base_ready;
+  logic [DEPTH-1:0] slot_ready;
+  logic [DEPTH-1:0] needs_int_long;
+  logic [DEPTH-1:0] needs_fp_long;
+  logic [SELECTS-1:0][DEPTH-1:0] request;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      uop_t u;
+      logic [NUM_INT_WB-1:0] int_ports;
+      logic int_dest;
+      u = uop_q[i];
+      int_ports = (PIPE == PIPE_MULDIV && u.f.fu == FU_I2F) ? '0 : INT_EX_PORTS;
+      operands_ready[i] = 1'b1;
+      for (int s = 0; s < SRCS; s++) begin
+        if (src_needed(u, s)) begin
+          logic early_ok;
+          logic [PORT_W-1:0] port;
+          port = src_q[i][s].port;
+          if (src_fp(u, s)) early_ok = port < PORT_W'(NUM_FP_WB) && FP_EX_PORTS[port[1:0]];
+          else early_ok = port < PORT_W'(NUM_INT_WB) && int_ports[port];
+          if (!src_q[i][s].ready || (src_q[i][s].age == AGE_EX && !early_ok)) begin
+            operands_ready[i] = 1'b0;
+          end
+        end
+      end
+      base_ready[i] = valid_q[i] && !issued_q[i] && operands_ready[i];
+
+      int_dest = u.pdst_valid && !u.pdst_fp;
+      needs_int_long[i] = 1'b0;
+      needs_fp_long[i] = 1'b0;
+      slot_ready[i] = 1'b1;
+      case (PIPE)
+        PIPE_ALUBR: slot_ready[i] = !is_head_op(u) || (head_valid && head == u.rob);
+        PIPE_MULDIV: begin
+          needs_int_long[i] = u.f.fu == FU_MUL;
+          needs_fp_long[i]  = u.f.fu == FU_I2F;
+          if (u.f.fu == FU_DIV) slot_ready[i] = divide_ok;
+          else if (u.f.fu == FU_MUL) slot_ready[i] = int_long_ok;
+          else slot_ready[i] = fp_long_ok;
+        end
+        PIPE_FP1: begin
+          if (u.f.fu == FU_FDIV) begin
+            slot_ready[i] = divide_ok;
+          end else if (fp1_short(u)) begin
+            slot_ready[i] = int_dest ? int_short_ok : fp_short_ok;
+          end else begin
+            needs_int_long[i] = int_dest;
+            needs_fp_long[i] = !int_dest;
+            slot_ready[i] = int_dest ? int_long_ok : fp_long_ok;
+          end
+        end
+        default: ;
+      endcase
+    end
+
+    want_int_long = |(base_ready & needs_int_long);
+    want_fp_long  = |(base_ready & needs_fp_long);
+
+    for (int l = 0; l < SELECTS; l++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        request[l][i] = base_ready[i] && slot_ready[i] && !select_block[l];
+        if (PIPE == PIPE_ST) request[l][i] &= (uop_q[i].part == UOP_STD) == (l == 1);
+      end
+    end
+  end
+
+  // oldest ready first
+  always_comb begin
+    for (int l = 0; l < SELECTS; l++) begin
+      select_valid[l] = 1'b0;
+      select_index[l] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (request[l][i] && !(|(request[l] & older_q[i]))) begin
+          select_valid[l] = 1'b1;
+          select_index[l] = QUEUE_INDEX_W'(i);
+        end
+      end
+      select_uop[l]  = widen(trim(uop_q[select_index[l][IndexW-1:0]]));
+      payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
+      for (int s = 0; s < SRCS; s++) begin
+        select_age[l][s]  = src_q[select_index[l][IndexW-1:0]][s].age;
+        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][s].port;
+      end
+    end
+  end
+
+  // occupancy
+  logic [CountW-1:0] count_d;
+  always_comb begin
+    count_d = '0;
+    for (int i = 0; i < DEPTH; i++) count_d += CountW'(valid_d[i]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      issued_q <= '0;
+      used     <= '0;
+      free     <= CountW'(DEPTH);
+    end else begin
+      valid_q  <= valid_d;
+      issued_q <= issued_d;
+      used     <= count_d;
+      free     <= CountW'(DEPTH) - count_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    src_q   <= src_d;
+    older_q <= older_d;
+    for (int i = 0; i < DEPTH; i++) brmask_q[i] <= uop_d[i].brmask;
+  end
+
+  // the payload changes only when an entry is written, so each entry is
+  // clocked only then
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_write[i] = (write_valid[0] && write_onehot[0][i]) ||
+          (write_valid[1] && write_onehot[1][i]);
+      entry_data[i] = trim((write_valid[1] && write_onehot[1][i]) ? write_uop[1] : write_uop[0]);
+      uop_q[i] = payload_q[i];
+      uop_q[i].brmask = brmask_q[i];
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_payload
+    logic entry_clk;
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (entry_write[i]),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
+    );
+    uop_t payload;
+    always_ff @(posedge entry_clk) payload <= entry_data[i];
+    assign payload_q[i] = payload;
+  end
+
+endmodule
