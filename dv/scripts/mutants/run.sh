@@ -23,7 +23,13 @@ rm -rf "$work"
 mkdir -p "$work/tree"
 tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work/tree"
 
-export MUTANT_LINE=$line MUTANT_OLD=$old MUTANT_NEW=$new
+# a line that has moved since the draw is found again by its text, when the text is unique
+export MUTANT_OLD=$old
+if ! awk -v n="$line" 'NR == n { t = $0; sub(/^ +/, "", t); sub(/ +$/, "", t); exit t != ENVIRON["MUTANT_OLD"] }' "$file"; then
+  moved=$(awk '{ t = $0; sub(/^ +/, "", t); sub(/ +$/, "", t) } t == ENVIRON["MUTANT_OLD"] { print NR }' "$file")
+  if [ "$(echo "$moved" | grep -c .)" -eq 1 ]; then line=$moved; fi
+fi
+export MUTANT_LINE=$line MUTANT_NEW=$new
 if ! awk 'NR == ENVIRON["MUTANT_LINE"] {
             indent = $0; sub(/[^ ].*$/, "", indent)
             text = $0; sub(/^ +/, "", text); sub(/ +$/, "", text)
