@@ -289,7 +289,7 @@ module dgf_dcache_head
       head_resp_error <= 1'b0;
       head_resp_sc_fail <= (head_op == AMO_SC) && !sc_success;
     end else if (io_load_done) begin
-      head_resp_data <= io_load_line_word;
+      head_resp_data <= io_load_line_word >> {io_load_addr[2:0], 3'b000};
       head_resp_error <= io_load_error;
       head_resp_sc_fail <= 1'b0;
     end else if (head_failed) begin

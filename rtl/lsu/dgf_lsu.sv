@@ -514,11 +514,15 @@ module dgf_lsu
   );
 
   xlen_t sta_base;
+  xlen_t sta_offset;
   xlen_t sta_sum;
 
+  // an amo carries aq and rl in imm, so its offset is zero
   assign sta_base = exec_sta.src1_bypass ? int_result(exec_sta.src1_port, int_results) :
                                            exec_sta.src1;
-  assign sta_sum = sta_base + {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
+  assign sta_offset = (exec_sta.uop.f.fu == FU_AMO) ? '0 :
+      {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
+  assign sta_sum = sta_base + sta_offset;
 
 
   assign retry_take = !exec_sta.valid && retry.valid && !flush.valid;

@@ -205,10 +205,14 @@ module dgf_lsu_load
   // AG
   stage_t ag;
   xlen_t  base;
+  xlen_t  ag_offset;
   xlen_t  sum;
 
+  // an lr carries aq and rl in imm, so its offset is zero
   assign base = exec_ld.src1_bypass ? bypass_data : exec_ld.src1;
-  assign sum  = base + {{(XLEN - 32) {exec_ld.uop.f.imm[31]}}, exec_ld.uop.f.imm};
+  assign ag_offset = (exec_ld.uop.f.fu == FU_AMO) ? '0 :
+      {{(XLEN - 32) {exec_ld.uop.f.imm[31]}}, exec_ld.uop.f.imm};
+  assign sum = base + ag_offset;
 
 
   always_comb begin

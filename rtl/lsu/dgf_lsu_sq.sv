@@ -254,7 +254,8 @@ module dgf_lsu_sq
       commit_id <= commit_next;
       tail_id   <= tail_next;
       sq_free   <= (SQ_IDX_W + 1)'(SQ_DEPTH) - count_next;
-      empty     <= (count_next == '0);
+      // committed stores only, since younger ones cannot drain past a fence at the head
+      empty     <= (head_next == commit_next);
       for (int k = 0; k < RENAME_WIDTH; k++) next_sq[k] <= sq_add(tail_next, 3'(k));
     end
   end

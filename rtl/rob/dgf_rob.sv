@@ -203,6 +203,15 @@ module dgf_rob
     end
   end
 
+  // a taken jump to a non-canonical target, for the fault at that target
+  localparam int DoneAluBr = 2;
+
+  logic jump_noncanonical;
+  logic jump_full_valid;
+
+  assign jump_noncanonical = vaddr_from_full(done_alubr.tval).invalid;
+  assign jump_full_valid   = done_valid[DoneAluBr] && done_alubr.taken && jump_noncanonical;
+
   // entry array
   logic       [   ROB_IDX_W-1:0]      read_idx;
   rob_entry_t [COMMIT_WIDTH-1:0]      slot_entry;
@@ -346,6 +355,8 @@ module dgf_rob
       .window_closed      (window_closed),
       .mispredict         (branch.valid && branch.mispredict),
       .mispredict_rob     (branch.rob),
+      .jump_full_valid    (jump_full_valid),
+      .jump_full          (done_alubr.tval),
       .squash_valid       (squash_valid),
       .squash_rob         (squash_rob),
       .pending_write_valid(csr_access.write_valid),

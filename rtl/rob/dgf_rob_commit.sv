@@ -21,6 +21,8 @@ module dgf_rob_commit
     input  rob_id_t mispredict_rob,
     output logic    squash_valid,
     output rob_id_t squash_rob,
+    input  logic    jump_full_valid,
+    input  xlen_t   jump_full,
 
     // csr value sent by the head csr or sfence micro-op
     input logic    pending_write_valid,
@@ -91,7 +93,7 @@ module dgf_rob_commit
   logic                           flush_target_from_csr;
   xlen_t                          flush_target;
 
-  // the rob's own last non-canonical redirect
+  // the last non-canonical redirect, from the rob or a jump
   logic                           redirect_full_valid;
   xlen_t                          redirect_full;
 
@@ -452,6 +454,8 @@ module dgf_rob_commit
       flush_out          <= flush_target_stage;
       if (flush_target_stage && flush_target_from_csr) begin
         redirect_full_valid <= vaddr_from_full(flush_target).invalid;
+      end else if (jump_full_valid) begin
+        redirect_full_valid <= 1'b1;
       end else if (squash_now) begin
         redirect_full_valid <= 1'b0;
       end
@@ -462,6 +466,7 @@ module dgf_rob_commit
     flush_target          <= flush_stage_from_csr ? redirect_target : vaddr_sext(flush_stage_pc);
     flush_out_pc          <= vaddr_from_full(flush_target);
     if (flush_target_stage && flush_target_from_csr) redirect_full <= flush_target;
+    else if (jump_full_valid) redirect_full <= jump_full;
   end
 
   assign flush.valid = flush_out;

@@ -412,6 +412,8 @@ module tb_lsu;
   bit commit_pending;
   int commit_slot_op[COMMIT_WIDTH];
   bit commit_slot_valid[COMMIT_WIDTH];
+  bit store_committed;
+  bit atomic_at_head;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -434,9 +436,13 @@ module tb_lsu;
       if (wb_ld_fp.valid) capture(wb_ld_fp.pdst, wb_ld_fp.data, 1'b1);
 
       // commits of this cycle against the reference, in slot order
+      store_committed = 0;
       if (commit_pending) begin
         for (int k = 0; k < COMMIT_WIDTH; k++) begin
-          if (commit_slot_valid[k]) check_commit(k, commit_slot_op[k]);
+          if (commit_slot_valid[k]) begin
+            check_commit(k, commit_slot_op[k]);
+            if (is_store_kind(op_kind[commit_slot_op[k]])) store_committed = 1;
+          end
         end
         commit_pending = 0;
       end
@@ -500,9 +506,13 @@ module tb_lsu;
       // head port
       if (dcache.head_valid && head_ready_q) head_accept();
 
-      // at rest the memory behind the cache must match the committed stores
+      // at rest the memory behind the cache must match the committed stores. sq_empty
+      // counts committed stores only, so a store committed at this edge is not in it yet,
+      // and an atomic at the head may have written memory before it commits
+      if (head_op < disp) atomic_at_head = op_kind[head_op] == OP_AMO || op_kind[head_op] == OP_SC;
+      else atomic_at_head = 0;
       if (fence.sq_empty && stores_pending.size() == 0 && !head_busy && !done_now &&
-          !dcache.store_valid && active) begin
+          !dcache.store_valid && !store_committed && !atomic_at_head && active) begin
         for (int b = 0; b < MainBytes; b++) begin
           if (mem_main[b] !== ref_main[b]) begin
             error($sformatf(
@@ -1005,7 +1015,9 @@ module tb_lsu;
     u.sq = op_sq[i];
     u.f.mem_size = mem_size_e'($clog2(op_size[i]));
     u.f.mem_unsigned = op_unsigned[i];
+    // an amo's address is rs1 alone, and its imm carries aq and rl
     u.f.imm = 32'($signed(int'($urandom % 64) - 32));
+    if (op_kind[i] != OP_LOAD && op_kind[i] != OP_STORE) u.f.imm = 32'($urandom % 4);
     case (op_kind[i])
       OP_LOAD:  u.f.fu = FU_LOAD;
       OP_STORE: u.f.fu = FU_STORE;
@@ -1026,6 +1038,10 @@ module tb_lsu;
     return u;
   endfunction
 
+  function automatic xlen_t offset(uop_t u);
+    return (u.f.fu == FU_AMO) ? '0 : {{32{u.f.imm[31]}}, u.f.imm};
+  endfunction
+
   task automatic issue_load(int i);
     uop_t u;
     u = base_uop(i);
@@ -1035,7 +1051,7 @@ module tb_lsu;
     u.pdst_fp = op_fp[i] && op_kind[i] == OP_LOAD;
     exec_ld.valid = 1;
     exec_ld.uop = u;
-    exec_ld.src1 = op_addr[i] - {{32{u.f.imm[31]}}, u.f.imm};
+    exec_ld.src1 = op_addr[i] - offset(u);
     exec_ld.src1_bypass = 0;
     op_issued_ld[i] = 1;
   endtask
@@ -1048,7 +1064,7 @@ module tb_lsu;
     u.pdst_valid = (op_kind[i] != OP_STORE);
     exec_sta.valid = 1;
     exec_sta.uop = u;
-    exec_sta.src1 = op_addr[i] - {{32{u.f.imm[31]}}, u.f.imm};
+    exec_sta.src1 = op_addr[i] - offset(u);
     exec_sta.src1_bypass = 0;
     op_issued_sta[i] = 1;
   endtask
@@ -1178,7 +1194,9 @@ module tb_lsu;
       end
     end
     active = 0;
-    // drain and compare the memory behind the cache with the reference
+    // drain and compare the memory behind the cache with the reference; the last commit
+    // is taken at this edge, so sq_empty shows it one cycle later
+    @(posedge clk);
     for (int w = 0; w < 500 && !(fence.sq_empty && stores_pending.size() == 0); w++) begin
       @(posedge clk);
     end

@@ -367,9 +367,8 @@ module tb_rob;
     endcase
   endfunction
 
-  // value the trace shows after a write
+  // value the trace shows after a write: what a read then returns
   function automatic logic [63:0] csr_written_value(logic [11:0] a);
-    if (a == 12'h3B0) return m_pmpaddr0;
     return csr_value(a);
   endfunction
 
