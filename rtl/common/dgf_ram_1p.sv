@@ -3,6 +3,8 @@ module dgf_ram_1p
 #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    // most rows of macros an array may take, 0 for no limit; every row widens the read select
+    parameter int unsigned MAX_ROWS = 0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,
@@ -22,7 +24,7 @@ module dgf_ram_1p
   localparam bit UseMacro = MapToMacros && (DEPTH * WIDTH > FlopLimitBits);
 
   if (UseMacro) begin : g_macro
-    localparam int unsigned Kind = best_single_port(DEPTH, WIDTH);
+    localparam int unsigned Kind = best_single_port(DEPTH, WIDTH, MAX_ROWS);
     localparam macro_shape_t Shape = single_port_shape(Kind);
     localparam int unsigned Rows = tiles(DEPTH, Shape.depth);
     localparam int unsigned Columns = tiles(WIDTH, Shape.width);

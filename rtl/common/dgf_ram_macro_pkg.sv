@@ -57,16 +57,26 @@ package dgf_ram_macro_pkg;
     return count * (64'(shape.x_nm) + 2 * HaloNm) * (64'(shape.y_nm) + 2 * HaloNm);
   endfunction
 
-  // smallest footprint wins, the lower kind on a tie
-  function automatic int unsigned best_single_port(int unsigned depth, int unsigned width);
+  // smallest footprint wins, the lower kind on a tie. a nonzero max_rows first keeps the kinds
+  // that need at most that many rows of tiles, or if none does, those with the fewest rows
+  function automatic int unsigned best_single_port(int unsigned depth, int unsigned width,
+                                                   int unsigned max_rows);
     int unsigned best = 0;
+    int unsigned rows;
+    int unsigned excess;
+    int unsigned best_excess;
+    rows = tiles(depth, single_port_shape(0).depth);
+    best_excess = (max_rows != 0 && rows > max_rows) ? rows : 0;
     for (int unsigned kind = 1; kind < SinglePortKinds; kind++) begin
-      if (tiled_footprint(
+      rows   = tiles(depth, single_port_shape(kind).depth);
+      excess = (max_rows != 0 && rows > max_rows) ? rows : 0;
+      if ((excess < best_excess) || ((excess == best_excess) && (tiled_footprint(
               single_port_shape(kind), depth, width
           ) < tiled_footprint(
               single_port_shape(best), depth, width
-          )) begin
+          )))) begin
         best = kind;
+        best_excess = excess;
       end
     end
     return best;

@@ -16,6 +16,7 @@ module dgf_l2
   localparam int SetWidth = $clog2(SETS);
   localparam int TagWidth = PADDR_W - LINE_OFFSET_W - SetWidth;
   localparam int DataDepth = SETS * L2Ways;
+  localparam int DataMacroRows = 4;
 
   typedef logic [SetWidth-1:0] set_t;
   typedef logic [TagWidth-1:0] tag_t;
@@ -77,10 +78,13 @@ module dgf_l2
       .rdata(tag_rdata)
   );
 
+  // four rows at most puts the banks on the 2048-word macros, which keeps the read select and
+  // the enable decode small at the cost of unused macro columns
   for (genvar b = 0; b < BEATS_PER_LINE; b++) begin : g_bank
     dgf_ram_1p #(
-        .DEPTH(DataDepth),
-        .WIDTH(AXI_DATA_W)
+        .DEPTH   (DataDepth),
+        .WIDTH   (AXI_DATA_W),
+        .MAX_ROWS(DataMacroRows)
     ) data_ram (
         .clk  (clk),
         .en   (bank_en[b]),
@@ -500,17 +504,16 @@ module dgf_l2
     end
   end
 
+  // a bank's address and data follow the fill beat whenever the pipe leaves the bank alone and
+  // the beat is for it, and only the enable waits for the beat's turn; this keeps the beat
+  // buffer's decode off the wide fan-out to the macros
   always_comb begin
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
-      bank_en[b] = 1'b0;
-      bank_we[b] = 1'b0;
+      bank_en[b] = bank_valid_q || (read_pop && !beat_uncached && (beat_number == BeatWidth'(b)));
+      bank_we[b] = bank_write_q;
       bank_addr[b] = bank_index_q;
       bank_wdata[b] = dcache.req_data[b*AXI_DATA_W+:AXI_DATA_W];
-      if (bank_valid_q) begin
-        bank_en[b] = 1'b1;
-        bank_we[b] = bank_write_q;
-      end else if (read_pop && !beat_uncached && (beat_number == BeatWidth'(b))) begin
-        bank_en[b] = 1'b1;
+      if (!bank_valid_q && (beat_number == BeatWidth'(b))) begin
         bank_we[b] = 1'b1;
         bank_addr[b] = beat_index;
         bank_wdata[b] = beat_data;

@@ -1,10 +1,14 @@
 /* verilator coverage_off */
 // testbench state is updated in order on the falling edge, as testbench code does
 /* verilator lint_off BLKSEQ */
-module tb_l2;
+module tb_l2 #(
+    parameter int SETS = 8,
+    // random traffic touches this many sets, spread evenly over the array
+    parameter int TRAFFIC_SETS = 8
+);
   import dgf_pkg::*;
 
-  localparam int Sets = 8;
+  localparam int SetStride = SETS / TRAFFIC_SETS;
   localparam int Cycles = 20000;
   localparam logic [PADDR_W-1:0] MainBase = 40'h00_8000_0000;
   localparam logic [PADDR_W-1:0] DeviceBase = 40'h00_1000_1000;
@@ -26,7 +30,7 @@ module tb_l2;
   dgf_event_if events ();
 
   dgf_l2 #(
-      .SETS(Sets)
+      .SETS(SETS)
   ) dut (
       .clk   (clk),
       .rst_n (rst_n),
@@ -73,12 +77,13 @@ module tb_l2;
   endfunction
 
   function automatic line_t icache_line(int unsigned pick);
-    return line_t'(MainBase >> 6) + line_t'((pick % IcacheTags) * Sets * 4 + (pick / IcacheTags) % Sets);
+    return line_t'(MainBase >> 6) + line_t'((pick % IcacheTags) * SETS * 4 +
+                                            ((pick / IcacheTags) % TRAFFIC_SETS) * SetStride);
   endfunction
 
   function automatic line_t dcache_line(int unsigned pick);
-    return line_t'(MainBase >> 6) + line_t'(((pick % DcacheTags) * 4 + 1) * Sets +
-                                            (pick / DcacheTags) % Sets);
+    return line_t'(MainBase >> 6) + line_t'(((pick % DcacheTags) * 4 + 1) * SETS +
+                                            ((pick / DcacheTags) % TRAFFIC_SETS) * SetStride);
   endfunction
 
   // axi slave: random latency, interleaved beats, back-pressure and errors
@@ -591,7 +596,7 @@ module tb_l2;
     foreach (memory[line]) expected[line] = memory[line];
     device_expected.delete();
     foreach (device[word]) device_expected[word] = device[word];
-    walk_cycles = length + Sets;
+    walk_cycles = length + SETS;
   endtask
 
 
@@ -672,7 +677,7 @@ module tb_l2;
     for (int k = 1; k < 12 && !line_write_open.exists(line); k++) begin
       line_data_t filler;
       for (int w = 0; w < 16; w++) filler[w*32+:32] = $urandom;
-      d_write(line + line_t'(k * 4 * Sets), filler);
+      d_write(line + line_t'(k * 4 * SETS), filler);
     end
     if (!line_write_open.exists(line)) fail("the dirty l2 line was never written back");
     d_read(line, error);
@@ -773,7 +778,7 @@ module tb_l2;
     cycle++;
     if (walk_cycles != 0) begin
       walk_cycles--;
-      if (walk_cycles == Sets) rst_n = 1'b1;
+      if (walk_cycles == SETS) rst_n = 1'b1;
       if (walk_cycles == 0) in_reset = 1'b0;
       else check_quiet();
       // a request waits from the first cycle after reset
