@@ -112,6 +112,16 @@ int dgf_ref_interrupt(uint64_t cause) {
   return 0;
 }
 
+/* the core took an exception the model cannot foresee, a fill answered with an error */
+int dgf_ref_exception(uint64_t cause, uint64_t tval) {
+  ref_hart_t *h = &ref_hart;
+  if (cause & CAUSE_INTERRUPT) return -1;
+  h->trap_cause = cause;
+  h->trap_tval = tval;
+  ref_take_trap(h, cause, tval);
+  return 0;
+}
+
 /* the core's value for the last nondet result */
 void dgf_ref_set_rd(uint64_t value) {
   ref_hart_t *h = &ref_hart;

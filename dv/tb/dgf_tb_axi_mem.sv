@@ -373,7 +373,10 @@ module dgf_tb_axi_mem
                uncached_writes_open
                ));
         end
-        if (int'(axi_arid) < LineIds && request.resp != RespOkay) bus_error_seen = 1'b1;
+        if (int'(axi_arid) < LineIds && request.resp != RespOkay) begin
+          bus_error_seen = 1'b1;
+          fill_errors.push_back(axi_araddr);
+        end
         reads.push_back(request);
       end
 

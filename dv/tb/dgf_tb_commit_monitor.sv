@@ -26,6 +26,7 @@ module dgf_tb_commit_monitor
   localparam logic [11:0] CsrTime = 12'hc01;
   localparam logic [11:0] CsrSip = 12'h144;
   localparam logic [11:0] CsrMip = 12'h344;
+  localparam logic [11:0] CsrMbuserr = 12'h7c0;
   localparam logic [6:0] CsrCounters = 7'b1011000;
 
   typedef struct {
@@ -56,6 +57,7 @@ module dgf_tb_commit_monitor
   logic            [63:0] expected_pc;
   bit                     expected_pc_known;
   longint unsigned        line_high         [4];
+  longint unsigned        line_low          [4];
   longint unsigned        time_seen;
 
   function automatic void step(output commit_t commit);
@@ -184,9 +186,43 @@ module dgf_tb_commit_monitor
     end
   endfunction
 
-  function automatic bit is_time_read(logic [31:0] insn);
+  function automatic bit is_csr_access(logic [31:0] insn, logic [11:0] csr);
     return insn[6:0] == 7'b1110011 && insn[14:12] != 3'b000 && insn[14:12] != 3'b100 &&
-           insn[31:20] == CsrTime;
+           insn[31:20] == csr;
+  endfunction
+
+  function automatic bit is_time_read(logic [31:0] insn);
+    return is_csr_access(insn, CsrTime);
+  endfunction
+
+  // removes a failed fill of the line of addr, if there is one
+  function automatic bit take_fill_error(logic [39:0] addr);
+    foreach (fill_errors[i]) begin
+      if (fill_errors[i][39:6] == addr[39:6]) begin
+        fill_errors.delete(i);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A fill error needed only by a committed store is seen by the core alone. When the core
+  // reads such a record, the model takes it too, provided the bus failed a fill of that line
+  // (and another fill for an overflow). Any other difference is left to the comparison.
+  function automatic void sync_store_fill(logic [63:0] seen);
+    logic [63:0] model;
+    bit store_fill;
+    model = dgf_ref_read_csr(int'(CsrMbuserr));
+    store_fill = seen[63] && seen[62:60] == 3'(BusErrorStoreFill) && seen[58:40] == '0 &&
+        seen[5:0] == '0;
+    if (!model[63] && store_fill && take_fill_error(seen[39:0])) begin
+      dgf_ref_set_buserr(BusErrorStoreFill, 64'(seen[39:0]));
+      model = dgf_ref_read_csr(int'(CsrMbuserr));
+    end
+    if (model[63] && !model[59] && seen == (model | 64'd1 << 59) && fill_errors.size() != 0) begin
+      void'(fill_errors.pop_front());
+      dgf_ref_set_buserr(BusErrorStoreFill, 0);
+    end
   endfunction
 
   // interrupt pending bits as the core may have seen them
@@ -204,6 +240,42 @@ module dgf_tb_commit_monitor
     return line_high[line] != 0 && cycle - line_high[line] <= IrqWindow;
   endfunction
 
+  function automatic bit line_low_recent(int line);
+    return line_low[line] != 0 && cycle - line_low[line] <= IrqWindow;
+  endfunction
+
+  function automatic bit reads_pending_bits(logic [31:0] insn);
+    return insn[6:0] == 7'b1110011 && insn[14:12] != 3'b000 && insn[14:12] != 3'b100 &&
+           (insn[31:20] == CsrMip || insn[31:20] == CsrSip);
+  endfunction
+
+  // the core reads mip a few cycles before it retires, through the synchronizer, so a line
+  // bit may differ from the model's if the line held the core's value within the window
+  function automatic bit lines_explain(logic [31:0] insn, logic [63:0] expected, logic [63:0] seen);
+    int bits[4];
+    logic [63:0] software;
+    logic [63:0] differ;
+    if (!reads_pending_bits(insn)) return 1'b0;
+    bits = '{
+        CauseMachineSoftware,
+        CauseMachineTimer,
+        CauseMachineExternal,
+        CauseSupervisorExternal
+    };
+    differ = expected ^ seen;
+    dgf_ref_set_mip(0);
+    software = dgf_ref_read_csr(int'(CsrMip));
+    dgf_ref_set_mip(pending_lines());
+    for (int line = 0; line < 4; line++) begin
+      if (differ[bits[line]]) begin
+        if (seen[bits[line]] && !line_recent(line)) return 1'b0;
+        if (!seen[bits[line]] && (software[bits[line]] || !line_low_recent(line))) return 1'b0;
+        differ[bits[line]] = 1'b0;
+      end
+    end
+    return differ == '0;
+  endfunction
+
   function automatic void check_slot(int slot);
     commit_t first;
     commit_t second;
@@ -217,6 +289,9 @@ module dgf_tb_commit_monitor
     int store_size;
 
     fused = retire.fused[slot];
+    if (retire.rd_valid[slot] && !retire.rd_fp[slot] && retire.rd[slot] != 0 && !fused) begin
+      if (is_csr_access(retire.insn[slot], CsrMbuserr)) sync_store_fill(retire.rd_value[slot]);
+    end
     step(first);
     if (first.trap != 0) begin
       mismatch(slot, $sformatf("model traps with cause %0d where the core retires", first.cause),
@@ -289,6 +364,8 @@ module dgf_tb_commit_monitor
           end
           time_seen = seen.value;
         end
+      end else if (lines_explain(retire.insn[slot], expected.value, seen.value)) begin
+        dgf_ref_set_rd(seen.value);
       end else begin
         expect_equal(slot, $sformatf("value of %s%0d", expected.fp ? "f" : "x", expected.index),
                      expected.value, seen.value);
@@ -350,9 +427,27 @@ module dgf_tb_commit_monitor
     expected_pc_known = 1'b0;
   endfunction
 
+  // an access fault on a line whose fill the bus failed is applied to the model, which has
+  // no bus errors of its own
+  function automatic bit check_fill_fault();
+    if (retire.trap_cause != 64'(CauseFetchAccessFault) &&
+        retire.trap_cause != 64'(CauseLoadAccessFault) &&
+        retire.trap_cause != 64'(CauseStoreAccessFault)) begin
+      return 1'b0;
+    end
+    if (!take_fill_error(retire.trap_tval[39:0])) return 1'b0;
+    if (expected_pc_known) expect_equal(-1, "faulting pc", expected_pc, retire.trap_epc);
+    if (dgf_ref_exception(retire.trap_cause, retire.trap_tval) != 0) begin
+      mismatch(-1, "model refuses the fault of a failed fill", 0, retire.trap_cause);
+    end
+    expected_pc_known = 1'b0;
+    return 1'b1;
+  endfunction
+
   function automatic void check_exception();
     commit_t commit;
     io_access_t access;
+    if (check_fill_fault()) return;
     step(commit);
     if (commit.trap == 0) begin
       mismatch(-1, "core traps where the model retires", commit.pc, retire.trap_epc);
@@ -390,10 +485,16 @@ module dgf_tb_commit_monitor
       last_retire = cycle;
       time_seen = 0;
       foreach (line_high[i]) line_high[i] = 0;
+      foreach (line_low[i]) line_low[i] = 0;
     end else begin
       if (msip) line_high[0] = cycle;
+      else line_low[0] = cycle;
       if (mtip) line_high[1] = cycle;
+      else line_low[1] = cycle;
       if (meip) line_high[2] = cycle;
+      else line_low[2] = cycle;
+      if (seip) line_high[3] = cycle;
+      else line_low[3] = cycle;
       dgf_ref_set_time(mtime);
       dgf_ref_set_mip(pending_lines());
       if ($isunknown({retire.valid, retire.trap_valid})) begin

@@ -41,10 +41,13 @@ package dgf_tb_pkg;
   localparam int CauseMachineExternal = 11;
   localparam int CauseBusError = 16;
   localparam int CauseLoadAccessFault = 5;
+  localparam int CauseFetchAccessFault = 1;
+  localparam int CauseStoreAccessFault = 7;
 
   // mbuserr kinds
   localparam int BusErrorWriteBack = 1;
   localparam int BusErrorUncachedStore = 2;
+  localparam int BusErrorStoreFill = 3;
 
   // reference model
   import "DPI-C" function int dgf_ref_init(
@@ -70,6 +73,10 @@ package dgf_tb_pkg;
     output longint unsigned next_pc
   );
   import "DPI-C" function int dgf_ref_interrupt(input longint unsigned cause);
+  import "DPI-C" function int dgf_ref_exception(
+    input longint unsigned cause,
+    input longint unsigned tval
+  );
   import "DPI-C" function void dgf_ref_set_rd(input longint unsigned value);
   import "DPI-C" function void dgf_ref_set_mip(input longint unsigned mip);
   import "DPI-C" function void dgf_ref_set_time(input longint unsigned mtime);
@@ -134,6 +141,9 @@ package dgf_tb_pkg;
   // committed stores to I/O, waiting for their write on AW/W
   io_store_t io_stores[$];
 
+  // lines whose fill was answered with an error, until a trap or mbuserr accounts for them
+  logic [39:0] fill_errors[$];
+
   // device registers
   logic [63:0] io_regs[7];
   logic [63:0] order_regs[OrderRegs];
@@ -187,6 +197,7 @@ package dgf_tb_pkg;
     bus_error_seen = 1'b0;
     io_reads.delete();
     io_stores.delete();
+    fill_errors.delete();
   endfunction
 
   function automatic void io_log(string kind, logic [39:0] addr, int size, logic [63:0] data);
