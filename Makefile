@@ -8,7 +8,7 @@ BUILD := build
 include tools/tools.mk
 include syn/synth.mk
 
-.PHONY: all lint test elab synth model clean FORCE
+.PHONY: all lint test elab synth model mutants clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -230,3 +230,29 @@ print-%: FORCE
 	@echo '$($*)'
 
 FORCE:
+
+# deliberate test bugs
+#
+# Every row of dv/mutants/table.tsv is applied to a copy of the tree and run against its catching
+# test. A survivor fails the target unless dv/mutants/waivers.txt gives its reason.
+
+MUTANT_TABLE := dv/mutants/table.tsv
+MUTANT_WAIVERS := dv/mutants/waivers.txt
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_IDS = $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ { print $$1 }' $(MUTANT_TABLE))
+
+mutants:
+	@mkdir -p $(MUTANT_DIR) && rm -f $(MUTANT_DIR)/*.result
+	@printf '%s\n' $(MUTANT_IDS) | xargs -P $(NPROC) -I{} sh -c \
+	  'dv/scripts/mutants/run.sh {} > $(MUTANT_DIR)/{}.result 2>&1; echo "exit $$?" >> $(MUTANT_DIR)/{}.result'
+	@killed=0; waived=0; failed=0; \
+	for id in $(MUTANT_IDS); do \
+	  line=$$(grep '^mutant ' $(MUTANT_DIR)/$$id.result | tail -1); \
+	  if grep -q '^exit 0$$' $(MUTANT_DIR)/$$id.result; then killed=$$((killed + 1)); echo "$$line"; \
+	  elif grep -q -E "^$$id " $(MUTANT_WAIVERS) && echo "$$line" | grep -q ': survived$$'; then \
+	    waived=$$((waived + 1)); echo "$$line (waived)"; \
+	  else failed=$$((failed + 1)); echo "FAIL $${line:-mutant $$id: no result}"; fi; \
+	done; \
+	echo "$$killed killed, $$waived waived"; \
+	if [ $$waived -gt 2 ]; then echo "UNMET: $$waived survivors waived, the limit is two"; fi; \
+	echo "$$killed passed, $$failed failed"; [ $$failed -eq 0 ]

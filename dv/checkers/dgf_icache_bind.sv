@@ -29,5 +29,6 @@ bind dgf_icache dgf_icache_chk icache_checker (
     .install_read         (install_read),
     .install_write        (install_write),
     .f2_lookup            (f2_valid && !f2_retry),
-    .refill_busy          (refill_busy)
+    .refill_busy          (refill_busy),
+    .way_hit              (way_hit)
 );

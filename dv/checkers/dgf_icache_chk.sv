@@ -36,7 +36,8 @@ module dgf_icache_chk
     input logic       install_read,
     input logic       install_write,
     input logic       f2_lookup,
-    input logic       refill_busy
+    input logic       refill_busy,
+    input logic [3:0] way_hit
 );
 
   localparam int unsigned Sources = 3;
@@ -135,5 +136,10 @@ module dgf_icache_chk
   cover property (@(posedge clk) disable iff (!rst_n) ftq_flush && (outstanding != '0));
   cover property (@(posedge clk) disable iff (!rst_n) invalidate_request && (outstanding != '0));
   cover property (@(posedge clk) disable iff (!rst_n) queue_count == 2'd2);
+
+  // a line is held in at most one way of its set
+  assert property (@(posedge clk) disable iff (!rst_n || walking)
+                   !$isunknown(way_hit) |-> $onehot0(way_hit))
+  else $error("icache: a line hits in more than one way");
 
 endmodule
