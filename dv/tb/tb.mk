@@ -40,7 +40,7 @@ TB_COV_BIN := $(TB_BUILD)/vlcov/Vtb
 TB_VERDICT = status=$$?; grep -E '^(PASS|FAIL|perf|bandwidth|tb:)' $(1); \
   grep -q '^PASS ' $(1) && test $$status -eq 0
 
-.PHONY: tb-sim tb-verilate tb-vl-run tb-cov-build tb-cov-run tb-check-elf
+.PHONY: tb-sim tb-verilate tb-vl-run tb-cov-build tb-cov-run tb-check-elf measure
 
 tb-check-elf:
 	@test -n "$(TB_ELF)" || { echo "FAIL tb: TB_ELF is not set"; exit 1; }
@@ -61,10 +61,18 @@ $(TB_VL_BIN): $(TB_SV) $(TB_C) $(MODEL_LIB) $(TB_F) $(TB_RTL_F) $(TB_RTL_SV)
 	$(VERILATOR) $(TB_VL_FLAGS) -Mdir $(TB_BUILD)/vl -o Vtb \
 	  -f $(TB_RTL_F) -f $(TB_F) $(TB_C) $(abspath $(MODEL_LIB))
 
-$(TB_COV_BIN): $(TB_SV) $(TB_C) $(MODEL_LIB) $(TB_F) $(TB_RTL_F) $(TB_RTL_SV)
+# the coverage build carries the bound checkers, whose cover properties are counted
+TB_COV_RTL_F := rtl/dgf_core.f dv/checkers/dgf_core_chk.f
+tb_list_files = $(shell list_files() { while read -r first second; do \
+  if [ "$$first" = -f ]; then list_files < "$$second"; else echo "$$first"; fi; done; }; \
+  for list in $(1); do list_files < $$list; done)
+TB_COV_SV := $(filter %.sv %.svh %.v,$(call tb_list_files,$(TB_COV_RTL_F) $(TB_F)))
+TB_COV_FLAGS := --coverage-line --coverage-user
+
+$(TB_COV_BIN): $(TB_COV_SV) $(TB_C) $(MODEL_LIB) $(TB_F) $(TB_COV_RTL_F)
 	@mkdir -p $(TB_BUILD)/vlcov
-	$(VERILATOR) $(TB_VL_FLAGS) --coverage-line --coverage-user -Mdir $(TB_BUILD)/vlcov -o Vtb \
-	  -f $(TB_RTL_F) -f $(TB_F) $(TB_C) $(abspath $(MODEL_LIB))
+	$(VERILATOR) $(TB_VL_FLAGS) $(TB_COV_FLAGS) -Mdir $(TB_BUILD)/vlcov -o Vtb \
+	  $(addprefix -f ,$(TB_COV_RTL_F) $(TB_F)) $(TB_C) $(abspath $(MODEL_LIB))
 
 tb-verilate: $(TB_VL_BIN)
 
@@ -74,11 +82,14 @@ tb-vl-run: $(TB_VL_BIN) tb-check-elf
 	$(TB_VL_BIN) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 $(TB_PLUSARGS) \
 	  > $(TB_LOG).vl.log 2>&1; $(call TB_VERDICT,$(TB_LOG).vl.log)
 
+# $(call tb_cov_command,run name,seed,arguments) runs the coverage build once, with its log in
+# $(TB_BUILD)/<run>.<seed>.cov.log and its data in $(TB_BUILD)/coverage/<run>.<seed>.dat
+tb_cov_command = mkdir -p $(TB_BUILD)/coverage && $(TB_COV_BIN) +verilator+seed+$(2) \
+  +verilator+rand+reset+2 +verilator+coverage+file+$(TB_BUILD)/coverage/$(1).$(2).dat $(3) \
+  > $(TB_BUILD)/$(1).$(2).cov.log 2>&1
+
 tb-cov-run: $(TB_COV_BIN) tb-check-elf
-	@mkdir -p $(TB_BUILD)/coverage
-	$(TB_COV_BIN) +verilator+seed+$(TB_SEED) +verilator+rand+reset+2 \
-	  +verilator+coverage+file+$(TB_BUILD)/coverage/$(TB_NAME).$(TB_SEED).dat $(TB_PLUSARGS) \
-	  > $(TB_LOG).cov.log 2>&1; $(call TB_VERDICT,$(TB_LOG).cov.log)
+	$(call tb_cov_command,$(TB_NAME),$(TB_SEED),$(TB_PLUSARGS)); $(call TB_VERDICT,$(TB_LOG).cov.log)
 
 # every program runs on the core as the test core_<name>, with the testbench
 # arguments named on the first line of its source
@@ -95,3 +106,39 @@ TEST_CMD_core_$(1) = $$(call sim_run,$(TB_TEST_RTL) $(TB_F),$$(call sim_dpi_lib,
 endef
 
 $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))
+
+# the requirements' performance figures, from the core's own counters and the monitor
+#   make measure    IPC of the integer kernels (warm pass), chase's cycles a load, stream's
+#                   bytes a cycle at 40 cycles of memory latency, and the best-case cycles from a
+#                   mispredicted branch's F1 to correct-path F1
+MEASURE_DIR := build/measure
+MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
+MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
+MEASURE_ARGS_stream := +mem_latency=40
+# dependent loads in chase's warm pass (STEPS in kernels/chase.c)
+MEASURE_CHASE_LOADS := 8192
+MEASURE_PROBE := dv/checkers/dgf_latency_probe.sv
+
+$(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(MEASURE_PROBE) > $(MEASURE_DIR)/probe.f
+	@$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) \
+	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$*.elf $(MEASURE_ARGS_$*)) > $@ 2>&1 || \
+	  { echo "FAIL $*: see $@"; exit 1; }
+	@grep -q '^PASS ' $@ || { echo "FAIL $*: see $@"; exit 1; }
+
+measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
+	@for k in $(MEASURE_KERNELS); do \
+	  awk -v k=$$k '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
+	    END { if (c == "" || i == "") { print "FAIL " k ": no perf lines"; exit 1 } \
+	          printf "ipc %-10s %8d instructions %8d cycles %5.2f\n", k, i, c, i / c }' \
+	    $(MEASURE_DIR)/$$k.log || exit 1; \
+	done
+	@cat $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_KERNELS))) | awk \
+	  '/^perf 0:/ { c += $$3 } /^perf 1:/ { i += $$3 } \
+	   END { printf "ipc over the integer kernels: %.2f (%d instructions in %d cycles; target 1.4)\n", i / c, i, c }'
+	@awk -v n=$(MEASURE_CHASE_LOADS) '/^perf 0:/ { c = $$3 } \
+	  END { printf "chase: %.2f cycles a dependent load (%d loads in %d cycles; target 4)\n", c / n, n, c }' \
+	  $(MEASURE_DIR)/chase.log
+	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream at 40 cycles of latency: /'
+	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'

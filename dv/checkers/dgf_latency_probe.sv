@@ -1,0 +1,106 @@
+// measures, for every mispredicted branch, the cycles from the branch's F1 to
+// the correct path's F1, and prints the best case at the end of the run
+module dgf_latency_probe
+  import dgf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    dgf_ftq_if ftq,
+    dgf_macro_if macro_ops,
+    dgf_rob_alloc_if rob_alloc,
+    dgf_branch_if branch,
+    dgf_flush_if flush,
+    input vaddr_t branch_pc
+);
+
+  typedef struct {
+    logic [VADDR_W-1:0] pc;
+    longint unsigned    f1;
+  } fetched_t;
+
+  longint unsigned cycle;
+  longint unsigned send_cycle[FTQ_DEPTH];
+  longint unsigned f1_of_rob[ROB_DEPTH];
+  fetched_t        decoded[$];
+  longint unsigned waiting_since;
+  bit              waiting;
+  longint unsigned best;
+  longint unsigned count;
+  longint unsigned total;
+  logic [VADDR_W-1:0] best_pc;
+
+  initial begin
+    best = '1;
+    count = 0;
+    total = 0;
+    waiting = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle = 0;
+      decoded.delete();
+      waiting = 0;
+    end else begin
+      cycle++;
+
+      // the correct path enters F1
+      if (waiting && ftq.valid && ftq.ready && ftq.flush) begin
+        if (cycle - waiting_since < best) begin
+          best = cycle - waiting_since;
+          best_pc = branch_pc.addr;
+        end
+        total += cycle - waiting_since;
+        count++;
+        waiting = 0;
+      end
+      if (ftq.valid && ftq.ready) send_cycle[ftq.ftq] = cycle;
+
+      // branches in program order from decode to the rob
+      for (int slot = 0; slot < DECODE_WIDTH; slot++) begin
+        if (macro_ops.valid[slot] && macro_ops.ready) begin
+          decoded.push_back('{macro_ops.op[slot].pc.addr, send_cycle[macro_ops.op[slot].pred.ftq]});
+        end
+      end
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (rob_alloc.valid[slot]) begin
+          while (decoded.size() > 0 && decoded[0].pc != rob_alloc.op[slot].m.pc.addr) begin
+            void'(decoded.pop_front());
+          end
+          if (decoded.size() > 0) begin
+            f1_of_rob[rob_alloc.next_id[slot].idx] = decoded[0].f1;
+            void'(decoded.pop_front());
+          end
+        end
+      end
+
+      // everything between decode and the rob is younger than a resolving branch
+      if ((branch.valid && branch.mispredict) || flush.valid) decoded.delete();
+      if (branch.valid && branch.mispredict) begin
+        waiting = 1;
+        waiting_since = f1_of_rob[branch.rob.idx];
+      end
+    end
+  end
+
+  final begin
+    if (count > 0) begin
+      $display("mispredict latency: best %0d cycles from the branch's F1 to correct-path F1 (pc %h), average %0d over %0d mispredicts",
+               best, best_pc, total / count, count);
+    end else begin
+      $display("mispredict latency: no mispredict measured");
+    end
+  end
+
+endmodule
+
+bind dgf_core dgf_latency_probe u_latency_probe (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .ftq      (ftq),
+    .macro_ops(macro_ops),
+    .rob_alloc(rob_alloc),
+    .branch   (branch),
+    .flush    (flush),
+    .branch_pc(u_intex.done_uop_q[2].pc)
+);
