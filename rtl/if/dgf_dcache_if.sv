@@ -43,6 +43,7 @@ interface dgf_dcache_if;
   mem_size_e                           head_size;
   xlen_t                               head_data;
   logic                                head_resp_valid;
+  // right-aligned for lr, amo, sc and i/o loads
   xlen_t                               head_resp_data;
   logic                                head_resp_error;
   logic                                head_resp_sc_fail;

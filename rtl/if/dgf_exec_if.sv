@@ -7,7 +7,7 @@ interface dgf_exec_if;
   xlen_t src1;
   xlen_t src2;
   xlen_t src3;
-  // take the operand from a write port's result of the previous cycle
+  // take the operand from the named write port in the EX cycle, four cycles after the wakeup
   logic src1_bypass;
   logic [2:0] src1_port;
   logic src2_bypass;

@@ -3,6 +3,7 @@ interface dgf_fence_if;
   import dgf_pkg::*;
 
   // lsu state seen by commit
+  // no committed store is left to drain
   logic               sq_empty;
   logic               side_effect_pending;
 
