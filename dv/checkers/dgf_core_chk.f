@@ -7,6 +7,7 @@ dv/checkers/dgf_decode_chk.sv
 dv/checkers/dgf_decode_bind.sv
 dv/checkers/dgf_rename_chk.sv
 dv/checkers/dgf_rename_bind.sv
+dv/checkers/dgf_rename_freelist_formal_chk.sv
 dv/checkers/dgf_dispatch_chk.sv
 dv/checkers/dgf_dispatch_bind.sv
 dv/checkers/dgf_issue_chk.sv
@@ -25,6 +26,7 @@ dv/checkers/dgf_mmu_chk.sv
 dv/checkers/dgf_mmu_bind.sv
 dv/checkers/dgf_tlb_chk.sv
 dv/checkers/dgf_tlb_bind.sv
+dv/checkers/dgf_tlb_formal_chk.sv
 dv/checkers/dgf_l2_chk.sv
 dv/checkers/dgf_l2_bind.sv
 dv/checkers/dgf_rob_chk.sv

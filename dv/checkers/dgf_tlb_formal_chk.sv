@@ -1,0 +1,113 @@
+module dgf_tlb_formal_chk
+  import dgf_pkg::*;
+#(
+    parameter int unsigned PORTS = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [PORTS-1:0]            lookup_valid,
+    input logic [PORTS-1:0][VPN_W-1:0] lookup_vpn,
+    input logic [PORTS-1:0]            hit,
+
+    input logic             req_valid,
+    input logic             req_ready,
+    input logic [VPN_W-1:0] req_vpn,
+    input logic             resp_valid,
+    input logic             flush_all,
+    input logic             flush_vpn_valid,
+    input logic [VPN_W-1:0] flush_vpn,
+
+    // entry and fault record writes, and the address they take
+    input logic             fill,
+    input logic             fault_write,
+    input logic [VPN_W-1:0] miss_vpn,
+    input logic             fault_valid
+);
+
+  logic flush;
+  logic answer;
+  logic walk_out;
+  logic [VPN_W-1:0] walk_vpn;
+
+  assign flush  = flush_all || flush_vpn_valid;
+  assign answer = walk_out && resp_valid && !flush;
+
+  // the walk taken since the last flush and not yet answered
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      walk_out <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      walk_out <= 1'b1;
+      walk_vpn <= req_vpn;
+    end else if (resp_valid) begin
+      walk_out <= 1'b0;
+    end
+  end
+
+  // addresses that nothing may hit until the next answer
+  logic cleared_all;
+  logic cleared_one;
+  logic cleared_fault;
+  logic [VPN_W-1:0] cleared_vpn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_all) begin
+      cleared_all   <= 1'b1;
+      cleared_one   <= 1'b0;
+      cleared_fault <= 1'b1;
+    end else if (flush_vpn_valid) begin
+      cleared_one   <= 1'b1;
+      cleared_fault <= 1'b1;
+      cleared_vpn   <= flush_vpn;
+    end else if (answer) begin
+      cleared_all   <= 1'b0;
+      cleared_one   <= 1'b0;
+      cleared_fault <= 1'b0;
+    end
+  end
+
+  // only the answer to the walk out writes, and with the address it asked for
+  assert property (@(posedge clk) disable iff (!rst_n) fill || fault_write |-> answer)
+  else $error("%m: entry or fault record written with no walk out, or in a flush");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill || fault_write |-> miss_vpn == walk_vpn)
+  else $error("%m: fill for %h, but the walk out asked for %h", miss_vpn, walk_vpn);
+
+  // a flush drops the walk in flight, the fault record and every entry it names
+  assert property (@(posedge clk) disable iff (!rst_n) cleared_fault |-> !fault_valid)
+  else $error("%m: fault record kept across a flush");
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_valid[p] && (cleared_all || (cleared_one && lookup_vpn[p] == cleared_vpn)) |->
+        !hit[p])
+    else $error("%m: port %0d hit %h after a flush, before any walk answered", p, lookup_vpn[p]);
+  end
+
+  // one walk out at a time
+  assert property (@(posedge clk) disable iff (!rst_n) walk_out |-> !req_valid)
+  else $error("%m: miss request while a walk is out");
+
+endmodule
+
+bind dgf_tlb dgf_tlb_formal_chk #(
+    .PORTS(PORTS)
+) tlb_formal_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lookup_valid   (lookup_valid),
+    .lookup_vpn     (lookup_vpn),
+    .hit            (hit),
+    .req_valid      (mmu.req_valid),
+    .req_ready      (mmu.req_ready),
+    .req_vpn        (mmu.req_vpn),
+    .resp_valid     (mmu.resp_valid),
+    .flush_all      (mmu.flush_all),
+    .flush_vpn_valid(mmu.flush_vpn_valid),
+    .flush_vpn      (mmu.flush_vpn),
+    .fill           (fill),
+    .fault_write    (fault_write),
+    .miss_vpn       (miss_vpn),
+    .fault_valid    (fault_valid)
+);
