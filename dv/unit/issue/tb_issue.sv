@@ -893,6 +893,12 @@ module tb_issue;
     end
   endtask
 
+  // cycle watchdog: a normal run takes about 15,000 cycles
+  localparam int WatchdogCycles = 200000;
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "FAIL tb_issue: watchdog, %0d cycles", cycle);
+  end
+
   task automatic step(int budget);
     @(negedge clk);
     cycle++;
