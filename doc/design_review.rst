@@ -151,26 +151,35 @@ with the rule below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 44 28
 
    * - Failing case
      - Rule
+     - Covered by
    * - A load younger than an SC or AMO takes the atomic's operand from
        the store queue as if it were memory data.
      - Store-queue entries of SC and AMO never forward. A younger load
        that overlaps one waits until the atomic has completed and then
        reads the cache.
+     - ``dv/tests/cases/directed/amo_sc_forward.S``,
+       ``amo_sc_forward_irq.S`` and ``lsu_amo_then_load.S``; LSU pipeline
+       model
    * - A wrong-path fetch reads a device register and changes its state.
      - I/O regions are not executable. A fetch there sends no request and
        carries an instruction access fault, taken only if the instruction
        commits. ``reset_vector`` must lie in a main-memory range.
+     - ``dv/tests/cases/directed/io_fetch.S``; I-cache unit testbench
    * - ``sfence.vma`` by address misses 4 KiB entries that were split from
        a superpage, so a stale translation survives.
      - Entries split from a superpage are marked in the L1 and L2 TLBs,
        and an address-specific ``sfence.vma`` also flushes every marked
        entry.
+     - ``dv/tests/cases/directed/sfence_split.S``; MMU and TLB unit
+       testbenches. The L2 TLB is not built yet.
    * - A divider finishes in the cycle a fixed-latency operation writes
        the shared integer write port, and one result is lost.
      - The dividers reserve their write slot in the same reservation
        table at least six cycles before writing, and hold the result and
        its wakeup until a slot is free.
+     - ``dv/tests/cases/directed/div_wb_collision.S``; the intex
+       checker's assertion that a granted divide writes in its slot
