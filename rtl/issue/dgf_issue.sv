@@ -38,12 +38,10 @@ module dgf_issue
   // queue sizes, indexed by pipe
   localparam int Depth[NUM_PIPES] = '{8, 8, 8, 8, 8, 10, 8, 8};
 
-  // write ports each pipe can take in EX: intex takes every integer port,
-  // the load and store pipes only their own, the fpu only the fp ports
+  // write ports each pipe can take in EX: intex and the lsu take every port, the fpu only
+  // the fp ports
   localparam logic [NUM_INT_WB-1:0] IntExAll = '1;
-  localparam logic [NUM_INT_WB-1:0] IntExLd = NUM_INT_WB'(1) << IWB_LD;
   localparam logic [NUM_FP_WB-1:0] FpExAll = '1;
-  localparam logic [NUM_FP_WB-1:0] FpExLd = NUM_FP_WB'(1) << FWB_LD;
 
   // helpers read a few fields of a micro-op
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,9 +168,8 @@ module dgf_issue
   for (genvar q = 0; q < NUM_PIPES; q++) begin : g_queue
     localparam int Selects = (q == PIPE_ST) ? 2 : 1;
     localparam int FirstLane = (q <= PIPE_ST) ? q : q + 1;
-    localparam logic [NUM_INT_WB-1:0] IntEx = (q == PIPE_LD || q == PIPE_ST) ? IntExLd :
-        (q == PIPE_FP0 || q == PIPE_FP1) ? '0 : IntExAll;
-    localparam logic [NUM_FP_WB-1:0] FpEx = (q == PIPE_LD || q == PIPE_ST) ? FpExLd : FpExAll;
+    localparam logic [NUM_INT_WB-1:0] IntEx = (q == PIPE_FP0 || q == PIPE_FP1) ? '0 : IntExAll;
+    localparam logic [NUM_FP_WB-1:0] FpEx = FpExAll;
 
     logic [Selects-1:0]                                valid;
     logic [Selects-1:0][QUEUE_INDEX_W-1:0]             index;

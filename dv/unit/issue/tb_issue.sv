@@ -243,11 +243,7 @@ module tb_issue;
       fail($sformatf("%s rob %0d bypass from a port without its producer", name, index));
     if ((e.src1_bypass && !(u.psrc1_fp ? allow_fp_bypass : allow_int_bypass)) ||
         (e.src2_bypass && !(u.psrc2_fp ? allow_fp_bypass : allow_int_bypass))) begin
-      if (!(lane == 5 || lane == 6 || lane == 7) ||
-          !((e.src1_bypass && e.src1_port == (u.psrc1_fp ? 3'(FWB_LD) : 3'(IWB_LD))) ||
-            (e.src2_bypass && e.src2_port == (u.psrc2_fp ? 3'(FWB_LD) : 3'(IWB_LD))))) begin
-        fail($sformatf("%s rob %0d bypass the pipe cannot take", name, index));
-      end
+      fail($sformatf("%s rob %0d bypass the pipe cannot take", name, index));
     end
     if (rob[index].uop.rob != u.rob) begin
       fail($sformatf("%s executed unknown rob %0d", name, index));
@@ -388,7 +384,7 @@ module tb_issue;
     if (exec_ld.valid && !dropped(exec_ld.uop)) begin
       int index;
       if (replay_slot_busy) fail("load issued into a replay's slot");
-      take(exec_ld, 5, "ld", 1'b0, 1'b0);
+      take(exec_ld, 5, "ld", 1'b1, 1'b0);
       index = find_rob(exec_ld.uop.rob);
       if (exec_ld.uop.pdst_valid && $urandom_range(1, 100) <= load_miss_percent) begin
         int delay;
@@ -409,11 +405,11 @@ module tb_issue;
       end
     end
     if (exec_sta.valid && !dropped(exec_sta.uop)) begin
-      take(exec_sta, 6, "sta", 1'b0, 1'b0);
+      take(exec_sta, 6, "sta", 1'b1, 1'b0);
       schedule_complete(1, find_rob(exec_sta.uop.rob));
     end
     if (exec_std.valid && !dropped(exec_std.uop)) begin
-      take(exec_std, 7, "std", 1'b0, 1'b0);
+      take(exec_std, 7, "std", 1'b1, 1'b1);
       schedule_complete(1, find_rob(exec_std.uop.rob));
     end
     if (exec_fp0.valid && !dropped(exec_fp0.uop)) begin
