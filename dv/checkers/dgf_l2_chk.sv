@@ -89,6 +89,19 @@ module dgf_l2_chk
     end
   end
 
+  // a write-back slot keeps its line from the eviction to the write response
+  for (genvar s = 0; s < 4; s++) begin : g_slot
+    assert property (@(posedge clk) disable iff (!rst_n) slot_busy[s] && $past(
+        slot_busy[s]
+    ) |-> $stable(
+        slot_line[s]
+    ))
+    else begin
+      failures++;
+      $error("%m: write-back slot %0d changed its line while busy", s);
+    end
+  end
+
   // one miss register per line, one write-back per line, never both
   logic [L2_MSHRS-1:0] mshr_busy;
   always_comb begin

@@ -232,6 +232,8 @@ module dgf_l2
   // cycle a lookup starts, because only the lookup itself changes what they find; a fill
   // needs none of them
   logic [L2Ways-1:0] reserved_next;
+  logic [L2Ways-1:0] reserved_lookup;
+  logic [L2Ways-1:0] empty_ways;
   l2_way_t pointer_way;
   l2_line_t start_line;
   logic mshr_match_next;
@@ -271,7 +273,7 @@ module dgf_l2
   end
 
   // ways promised to fills in the set; the round-robin way is taken unless promised, else
-  // the first free one. the victim is fixed before the tags are read, which keeps the
+  // the first free one. the fallback is fixed before the tags are read, which keeps the
   // tag array's row select out of the choice
   always_comb begin
     reserved_next = '0;
@@ -304,7 +306,25 @@ module dgf_l2
   end
 
   assign hit = |hit_vector;
-  assign victim_way = pointer_way_q;
+
+  // an invalid way that no fill has promised goes first, so lines are not evicted from a set
+  // with room; otherwise the round-robin way. the promised ways are found again from the
+  // lookup's own set, which keeps them off the start path
+  always_comb begin
+    reserved_lookup = '0;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if ((mshr_state[m] != L2_MSHR_FREE) && (set_of(mshr_line[m]) == op_set)) begin
+        reserved_lookup[mshr_way[m]] = 1'b1;
+      end
+    end
+    victim_way = pointer_way_q;
+    for (int w = L2Ways - 1; w >= 0; w--) begin
+      empty_ways[w] = !reserved_lookup[w] && !tag_rdata[w].valid;
+    end
+    for (int w = L2Ways - 1; w >= 0; w--) begin
+      if (empty_ways[w]) victim_way = l2_way_t'(w);
+    end
+  end
 
   always_comb begin
     hit_way = '0;
@@ -313,7 +333,9 @@ module dgf_l2
     end
   end
 
-  assign victim_dirty = tag_rdata[victim_way].valid && tag_rdata[victim_way].dirty;
+  // an empty victim is never dirty, which keeps the way choice off the accept path
+  assign victim_dirty = !(|empty_ways) && tag_rdata[pointer_way_q].valid &&
+      tag_rdata[pointer_way_q].dirty;
 
   // decisions in the lookup cycle
   logic lookup;
@@ -818,7 +840,7 @@ module dgf_l2
       .walking             (walking),
       .evict               (evict),
       .evict_candidate     (lookup),
-      .evict_line          ({tag_rdata[victim_way].tag, op_set}),
+      .evict_line          ({tag_rdata[pointer_way_q].tag, op_set}),
       .evict_slot          (slot_free_id),
       .line_data           (bank_rdata),
       .io_write            (io_write),

@@ -95,8 +95,9 @@ module dgf_l2_writer
   end
 
   always_ff @(posedge clk) begin
-    // a free slot takes the line of every lookup; only its busy bit says whether it holds it
-    if (evict_candidate) begin
+    // a free slot takes the line of every lookup; only its busy bit says whether it holds it.
+    // with every slot busy the pick falls on a busy one, whose line must stay for the match
+    if (evict_candidate && !slot_busy[evict_slot]) begin
       slot_line[evict_slot] <= evict_line;
       wb_capture_slot <= evict_slot;
     end
