@@ -115,7 +115,8 @@ MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
 MEASURE_ARGS_stream := +mem_latency=40
-# dependent loads in chase's warm pass (STEPS in kernels/chase.c)
+# dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
+MEASURE_STREAM_BYTES := 262144
 MEASURE_CHASE_LOADS := 8192
 MEASURE_PROBE := dv/checkers/dgf_latency_probe.sv
 
@@ -140,5 +141,8 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	@awk -v n=$(MEASURE_CHASE_LOADS) '/^perf 0:/ { c = $$3 } \
 	  END { printf "chase: %.2f cycles a dependent load (%d loads in %d cycles; target 4)\n", c / n, n, c }' \
 	  $(MEASURE_DIR)/chase.log
-	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream at 40 cycles of latency: /'
+	@awk -v n=$(MEASURE_STREAM_BYTES) '/^perf 0:/ { c = $$3 } \
+	  END { printf "stream warm pass at 40 cycles of memory latency: %.2f bytes a cycle at the core (%d bytes in %d cycles)\n", n / c, n, c }' \
+	  $(MEASURE_DIR)/stream.log
+	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
