@@ -23,11 +23,13 @@ rm -rf "$work"
 mkdir -p "$work/tree"
 tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work/tree"
 
-# a line that has moved since the draw is found again by its text, when the text is unique
+# a line that has moved since the draw is found again by its text, at the nearest place
 export MUTANT_OLD=$old
 if ! awk -v n="$line" 'NR == n { t = $0; sub(/^ +/, "", t); sub(/ +$/, "", t); exit t != ENVIRON["MUTANT_OLD"] }' "$file"; then
-  moved=$(awk '{ t = $0; sub(/^ +/, "", t); sub(/ +$/, "", t) } t == ENVIRON["MUTANT_OLD"] { print NR }' "$file")
-  if [ "$(echo "$moved" | grep -c .)" -eq 1 ]; then line=$moved; fi
+  moved=$(awk -v n="$line" '{ t = $0; sub(/^ +/, "", t); sub(/ +$/, "", t) }
+    t == ENVIRON["MUTANT_OLD"] { d = NR - n; if (d < 0) d = -d; if (best == "" || d < best) { best = d; at = NR } }
+    END { if (at != "") print at }' "$file")
+  if [ -n "$moved" ]; then line=$moved; fi
 fi
 export MUTANT_LINE=$line MUTANT_NEW=$new
 if ! awk 'NR == ENVIRON["MUTANT_LINE"] {
