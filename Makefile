@@ -222,6 +222,7 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 MODEL_TARGETS :=
 -include model/model.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 model: $(MODEL_TARGETS)
 	@if [ -z "$(strip $(MODEL_TARGETS))" ]; then echo "no protocol models declared"; exit 1; fi
