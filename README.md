@@ -96,7 +96,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 
 - The IPC over the integer kernels is 0.93 against the target of 1.4 (`make measure`); sort, hash and fsm are the slowest. Most of their load cancels are loads waiting for every older store address, since the store-set predictor is not built; data-dependent mispredicts and a fetch bubble for branches that straddle two fetch blocks cost the rest.
 - Streaming reads reach 4.28 bytes a cycle at the core in stream's warm pass (`make measure`), against close to 16 at the AXI port. The kernel's 256 KiB array fits in the L2, so it does not measure the port; a kernel larger than the L2 is needed. The load pipe is busy in nearly every cycle (each line is loaded, missed and replayed), the D-cache's stride-and-stream prefetcher is not built, and one 8-byte load pipe caps loads at 8 bytes a cycle, so the target cannot be met by loads alone with the planned single load pipe.
-- The best case from a mispredicted branch's F1 to correct-path F1 is 16 cycles against the limit of 13 (`make measure`); rename's output stage, the packet register between the I-cache and decode, and the cycle between write-back and the redirect add to the plan's twelve.
+- The best case from a mispredicted branch's F1 to correct-path F1 is 16 cycles against the limit of 13 (`make measure`); the stages that add to the plan's twelve have not been traced yet.
 - The core as a whole meets the cell limit (494,718 cells, `make synth`), but units are over their shares of the plan (`make synth`, each unit alone): dgf_issue 183,240 against 140,000 (the queues and the registers between select and execute), dgf_lsu 83,140 against 45,000 (flop-based load and store queues and a two-port DTLB), dgf_dispatch 11,623 against 10,000.
 - Setup timing at the slow corner misses the 2.5 ns clock (`make synth`): the core's worst slack is -788.1 ps with ideal wires, and the synthesis tool's estimate of the layout misses the clock by 242 ps; the latest path is a step of the integer divider. Units alone, with ideal clocks: dgf_intex -504 ps (ALU input to write-back after the 500 ps input delay), dgf_fpu -188 ps (the divider's residual add), dgf_icache -179 ps (F1 address select into the ITLB), dgf_rob -158 ps (the counter increment), dgf_lsu -114 ps (the address adder), dgf_decode -77 ps, dgf_fetch -19 ps.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
@@ -108,7 +108,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Decode accepts LR with a nonzero rs2 field and does not check the reserved fields of fence; the checks of TSR, TW and TVM are done at commit.
 - A flush does not repair the speculative global history; the first block fetched after a back-end redirect is predicted without the tagged tables.
 - The sfence.vma ASID operand is ignored: every ASID is flushed.
-- The LSU takes bypassed operands from every integer write port, though issue asks only for its own load port; the extra multiplexer costs area on the address path.
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test of the synthesized netlist are not written or run.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps, and programs that use the testbench's interrupt and timer devices; those run only on the core against the reference model.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
