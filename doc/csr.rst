@@ -353,7 +353,7 @@ Counters
    * - ``mhpmevent3`` to ``mhpmevent8``
      - 323 to 328
      - 0
-     - Event selector, fully writable. Values 1 to 9 select the events
+     - Event selector, fully writable. Values 1 to 27 select the events
        below, and every other value counts nothing.
    * - ``mhpmevent9`` to ``mhpmevent31``
      - 329 to 33F
@@ -401,6 +401,45 @@ the reference model, which takes their values from the core.
        queue.
    * - 9
      - Cycle in which decode receives no instruction.
+   * - 10
+     - Committed jalr that is not a return, whose target the indirect
+       predictor gave correctly.
+   * - 11
+     - Committed jalr that is not a return.
+   * - 12
+     - Committed return whose target the return stack gave correctly.
+   * - 13
+     - Committed return.
+   * - 14
+     - Fetch block predicted with its predictor arrays gated off by the
+       branch-free filter.
+   * - 15
+     - Load flushed and refetched for a memory-ordering violation.
+   * - 16
+     - Load held by the store-set predictor for an older store.
+   * - 17
+     - Load held for the data of an older store that writes its bytes.
+   * - 18
+     - L2 TLB miss.
+   * - 19
+     - Page walk started.
+   * - 20
+     - Page walk that started below the root from the page-walk cache.
+   * - 21
+     - Prefetch issued into the D-cache.
+   * - 22
+     - Prefetch issued into the L2 alone.
+   * - 23
+     - First demand hit to a prefetched line.
+   * - 24
+     - Demand miss merged into a prefetch's MSHR.
+   * - 25
+     - Cycle in which decode receives no instruction after a back-end
+       redirect, until the first instruction of the new path arrives.
+   * - 26
+     - Cycle in which dispatch stalls on a full ROB.
+   * - 27
+     - Cycle in which dispatch stalls on a full LQ or SQ.
 
 Physical memory protection
 --------------------------

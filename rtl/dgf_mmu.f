@@ -3,6 +3,7 @@ rtl/if/dgf_tlb_if.sv
 rtl/if/dgf_ptw_if.sv
 rtl/if/dgf_csr_if.sv
 rtl/if/dgf_fence_if.sv
+rtl/if/dgf_event_if.sv
 rtl/mmu/dgf_mmu_pkg.sv
 rtl/mmu/dgf_mmu_pmp_rules.sv
 rtl/mmu/dgf_mmu_pmp_check.sv

@@ -330,8 +330,9 @@ module dgf_core
       .itlb (itlb.mmu),
       .dtlb (dtlb.mmu),
       .ptw  (ptw.walker),
-      .csr  (csr.sink),
-      .fence(fence.mmu)
+      .csr   (csr.sink),
+      .fence (fence.mmu),
+      .events(events.mmu)
   );
 
   dgf_l2 #(

@@ -842,4 +842,10 @@ module dgf_dcache
   assign buserr.kind  = BUSERR_STORE_FILL;
   assign buserr.addr  = buserr_addr_q;
 
+  // prefetch events
+  assign events.prefetch_near   = 1'b0;
+  assign events.prefetch_far    = 1'b0;
+  assign events.prefetch_useful = 1'b0;
+  assign events.prefetch_late   = 1'b0;
+
 endmodule

@@ -271,6 +271,9 @@ module dgf_dispatch
   end
 
   assign events.dispatch_stall = !kill && renamed.valid[0] && !take[0];
+  assign events.rob_full = events.dispatch_stall && (rob_alloc.free == '0);
+  assign events.lsq_full = events.dispatch_stall &&
+      ((is_load[0] && (lsq_alloc.lq_free == '0)) || (is_store[0] && (lsq_alloc.sq_free == '0)));
 
   // the micro-op fields shared by every part
   always_comb begin

@@ -760,5 +760,11 @@ module dgf_fetch
 
   // the icache could take a block that the predictor has not made
   assign events.fetch_stall = started && ftq.ready && !ftq.valid;
+  assign events.indirect_hit = 1'b0;
+  assign events.indirect_jump = 1'b0;
+  assign events.return_hit = 1'b0;
+  assign events.return_jump = 1'b0;
+  assign events.filter_gated = 1'b0;
+  assign events.redirect_stall = 1'b0;
 
 endmodule

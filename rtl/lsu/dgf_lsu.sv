@@ -852,4 +852,9 @@ module dgf_lsu
     end
   end
 
+  // memory ordering events
+  assign events.order_violation = 1'b0;
+  assign events.store_set_wait  = 1'b0;
+  assign events.store_data_wait = 1'b0;
+
 endmodule

@@ -14,7 +14,8 @@ module dgf_mmu
     dgf_tlb_if.mmu    dtlb,
     dgf_ptw_if.walker ptw,
     dgf_csr_if.sink   csr,
-    dgf_fence_if.mmu  fence
+    dgf_fence_if.mmu  fence,
+    dgf_event_if.mmu  events
 );
 
   localparam int unsigned Walkers = 2;
@@ -277,5 +278,10 @@ module dgf_mmu
   assign ptw.req_update = ptw_update[ptw_grant];
   assign ptw.req_expected = ptw_expected[ptw_grant];
   assign ptw.req_set_bits = ptw_set_bits[ptw_grant];
+
+  // translation events
+  assign events.l2tlb_miss     = 1'b0;
+  assign events.walk           = 1'b0;
+  assign events.walk_cache_hit = 1'b0;
 
 endmodule

@@ -24,7 +24,8 @@ module dgf_rob_counters
 );
 
   // event numbers as mhpmevent selects them
-  localparam int NumEvents = 10;
+  localparam int NumEvents = 28;
+  localparam int EventSelectWidth = $clog2(NumEvents);
 
   logic [NumEvents-1:0] event_pulse;
 
@@ -32,16 +33,34 @@ module dgf_rob_counters
     if (!rst_n) begin
       event_pulse <= '0;
     end else begin
-      event_pulse[0] <= 1'b0;
-      event_pulse[1] <= mispredict;
-      event_pulse[2] <= events.icache_miss;
-      event_pulse[3] <= events.itlb_miss;
-      event_pulse[4] <= events.dcache_miss;
-      event_pulse[5] <= events.dtlb_miss;
-      event_pulse[6] <= events.l2_miss;
-      event_pulse[7] <= events.load_replay;
-      event_pulse[8] <= events.dispatch_stall;
-      event_pulse[9] <= events.fetch_stall;
+      event_pulse[0]  <= 1'b0;
+      event_pulse[1]  <= mispredict;
+      event_pulse[2]  <= events.icache_miss;
+      event_pulse[3]  <= events.itlb_miss;
+      event_pulse[4]  <= events.dcache_miss;
+      event_pulse[5]  <= events.dtlb_miss;
+      event_pulse[6]  <= events.l2_miss;
+      event_pulse[7]  <= events.load_replay;
+      event_pulse[8]  <= events.dispatch_stall;
+      event_pulse[9]  <= events.fetch_stall;
+      event_pulse[10] <= events.indirect_hit;
+      event_pulse[11] <= events.indirect_jump;
+      event_pulse[12] <= events.return_hit;
+      event_pulse[13] <= events.return_jump;
+      event_pulse[14] <= events.filter_gated;
+      event_pulse[15] <= events.order_violation;
+      event_pulse[16] <= events.store_set_wait;
+      event_pulse[17] <= events.store_data_wait;
+      event_pulse[18] <= events.l2tlb_miss;
+      event_pulse[19] <= events.walk;
+      event_pulse[20] <= events.walk_cache_hit;
+      event_pulse[21] <= events.prefetch_near;
+      event_pulse[22] <= events.prefetch_far;
+      event_pulse[23] <= events.prefetch_useful;
+      event_pulse[24] <= events.prefetch_late;
+      event_pulse[25] <= events.redirect_stall;
+      event_pulse[26] <= events.rob_full;
+      event_pulse[27] <= events.lsq_full;
     end
   end
 
@@ -51,7 +70,7 @@ module dgf_rob_counters
     for (int i = 0; i < NumHpm; i++) begin
       hpm_count[i] = 1'b0;
       if (hpm_event[i] < XLEN'(NumEvents)) begin
-        hpm_count[i] = event_pulse[4'(hpm_event[i])];
+        hpm_count[i] = event_pulse[EventSelectWidth'(hpm_event[i])];
       end
     end
   end

@@ -26,6 +26,7 @@ module tb_mmu #(
   dgf_ptw_if ptw ();
   dgf_csr_if csr ();
   dgf_fence_if fence ();
+  dgf_event_if events ();
 
   dgf_mmu #(
       .MAIN0_BASE(Main0Base),
@@ -38,8 +39,9 @@ module tb_mmu #(
       .itlb (itlb.mmu),
       .dtlb (dtlb.mmu),
       .ptw  (ptw.walker),
-      .csr  (csr.sink),
-      .fence(fence.mmu)
+      .csr   (csr.sink),
+      .fence (fence.mmu),
+      .events(events.mmu)
   );
 
   int unsigned errors = 0;
