@@ -62,6 +62,10 @@ Store drain
 D-cache, L2 and AXI
 ~~~~~~~~~~~~~~~~~~~
 
+The D-cache tags are one single-port RAM of 64 rows, one row a set. A row
+holds the eight ways, each a valid bit and the 28-bit physical tag
+(address bits 39:12), 232 bits in all, so the array fits one macro.
+
 * One MSHR serves each line. A second miss to a line joins its MSHR.
 * A miss to a line that is in the D-cache write-back buffer waits until
   the L2 has taken the write-back.

@@ -7,7 +7,8 @@ interface dgf_fence_if;
   logic               sq_empty;
   logic               side_effect_pending;
 
-  // fence.i: write back dirty d-cache lines, then invalidate the i-cache
+  // fence.i: write back dirty d-cache lines, then invalidate the i-cache; each request stays
+  // up until its done and may drop any number of cycles later
   logic               dcache_clean_request;
   logic               dcache_clean_done;
   logic               icache_invalidate_request;

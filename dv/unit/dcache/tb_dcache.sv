@@ -12,6 +12,8 @@ module tb_dcache;
   localparam int FragileTag = 11;
   localparam int DeviceWords = 4;
   localparam int LineGap = 4;
+  // eight ways of a valid bit and a 28-bit tag, as the memory chapter gives the tag row
+  localparam int TagRowBits = 8 * (1 + 28);
 
   typedef logic [PADDR_W-1:6] line_t;
   typedef logic [PADDR_W-1:3] word_t;
@@ -680,11 +682,18 @@ module tb_dcache;
   // fence.i clean: every dirty line must reach the l2
   bit cleaning;
   bit clean_release;
+  int clean_hold;
   int cleans = 0;
 
   task automatic fence_port();
-    // the request drops for at least a cycle after done, as at commit
+    if (!cleaning && fence.dcache_clean_done) fail("clean done without a clean request");
+
+    // the request may stay up for some cycles after done; it starts no second walk
     if (clean_release) begin
+      if (clean_hold > 0) begin
+        clean_hold--;
+        return;
+      end
       clean_release = 1'b0;
       fence.dcache_clean_request = 1'b0;
       return;
@@ -692,6 +701,7 @@ module tb_dcache;
     if (cleaning && fence.dcache_clean_done) begin
       cleaning = 1'b0;
       clean_release = 1'b1;
+      clean_hold = $urandom_range(0, 3);
       cleans++;
       foreach (reference[word]) begin
         if (word >= word_t'(MainBase >> 3)) begin
@@ -743,6 +753,7 @@ module tb_dcache;
     walk.taken = 1'b0;
     cleaning = 1'b0;
     clean_release = 1'b0;
+    clean_hold = 0;
     reservation = 1'b0;
     l2_pending.delete();
     foreach (mshr_open[i]) mshr_open[i] = 1'b0;
@@ -1068,6 +1079,9 @@ module tb_dcache;
         if (device[word] !== device_expected[word]) fail($sformatf("device word %0d wrong", word));
       end
       if (cleans == 0) fail("no fence clean ran");
+      if ($bits(dut.tag_ram.wdata) != TagRowBits) begin
+        fail($sformatf("tag row is %0d bits, specified %0d", $bits(dut.tag_ram.wdata), TagRowBits));
+      end
       if (loads_hit < 1000 || loads_missed < 100 || stores_done < 1000 || atomics < 20) begin
         fail("too little traffic");
       end
