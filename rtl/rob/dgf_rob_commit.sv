@@ -160,6 +160,11 @@ module dgf_rob_commit
   logic                      irq_allowed;
   logic                      csr_commit;
 
+  // a store that committed last cycle is not yet counted by the store queue's empty flag
+  logic                      sq_drained;
+
+  assign sq_drained = fence.sq_empty && !(|(commit.valid & commit.store));
+
   always_comb begin
     unique case (entry.kind)
       KIND_MRET:   illegal_here = (priv != PRIV_M);
@@ -227,12 +232,12 @@ module dgf_rob_commit
                 flush_from_csr = 1'b1;
               end
               KIND_WFI: commit_slot[0] = wfi_wake;
-              KIND_FENCE: commit_slot[0] = slot_done[0] && fence.sq_empty;
+              KIND_FENCE: commit_slot[0] = slot_done[0] && sq_drained;
               KIND_FENCE_I: begin
-                if (slot_done[0] && fence.sq_empty) state_next = HEAD_CLEAN;
+                if (slot_done[0] && sq_drained) state_next = HEAD_CLEAN;
               end
               KIND_SFENCE: begin
-                if (slot_done[0] && pending_here && fence.sq_empty) state_next = HEAD_SFENCE;
+                if (slot_done[0] && pending_here && sq_drained) state_next = HEAD_SFENCE;
               end
               KIND_CSR: begin
                 if (slot_done[0] && pending_here) begin
