@@ -7,7 +7,8 @@ queue), the 32 KiB D-cache with 10 MSHRs and a write-back buffer, and the
 stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
-gives the rules the RTL must keep, then the two Murphi models that checked
+gives the rules the RTL must keep and the address translation, then the
+two Murphi models that checked
 them before the RTL was written, what those models decided and found, and
 the tests that follow from their counterexamples. What is seen at the
 ports is specified in the interface chapter.
@@ -79,6 +80,194 @@ D-cache, L2 and AXI
   MSHR. The store-queue head then moves on.
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A
   failed uncached write is dropped and recorded with kind 2.
+
+Address translation
+-------------------
+
+Each L1 TLB (32 entries, fully associative) sends its misses to dgf_mmu.
+There a request probes the unified L2 TLB and the page-walk cache
+together. A hit answers the L1 TLB, and a miss takes one of two page
+walkers, which both L1 TLBs share. A walk reads PTEs through the D-cache,
+fills the L2 TLB and the page-walk cache, and answers the L1 TLB that
+asked. PMP permissions are evaluated during the walk and kept in every
+entry, at every level of the hierarchy.
+
+Requests
+~~~~~~~~
+
+The DTLB holds up to two misses outstanding and the ITLB one. A DTLB miss
+whose page already has a miss outstanding in the DTLB launches nothing and
+waits for that answer. dgf_mmu keeps one request slot for each possible
+outstanding miss, three in all, so a request is taken in the cycle it is
+presented unless a flush is asserted. The request ID names the slot of
+the DTLB and is 0 for the ITLB. An answer carries the ID of its request,
+and at most one answer goes to each L1 TLB per cycle.
+
+.. list-table:: L1 TLB to dgf_mmu (``dgf_tlb_if``)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``req_valid``, ``req_ready``
+     - to MMU, from MMU
+     - Miss request handshake. The request holds still until taken.
+   * - ``req_id``
+     - to MMU
+     - Miss register of the L1 TLB (0 or 1 for the DTLB, 0 for the ITLB).
+   * - ``req_vpn``, ``req_access``, ``req_priv``
+     - to MMU
+     - Page, access kind (fetch, load, store) and effective privilege.
+   * - ``req_dirty``
+     - to MMU
+     - A store at the ROB head that needs the D bit set.
+   * - ``resp_valid``, ``resp_id``, ``resp_vpn``, ``resp_access``
+     - from MMU
+     - One-cycle answer to the request with that ID.
+   * - ``resp_entry``
+     - from MMU
+     - The translation to fill, when neither fault is set.
+   * - ``resp_page_fault``, ``resp_access_fault``
+     - from MMU
+     - The translation failed. Nothing is filled.
+   * - ``flush_all``, ``flush_vpn_valid``, ``flush_vpn``
+     - from MMU
+     - Flush of every entry, or of one page and every split entry.
+
+L2 TLB
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Array
+     - Organization
+   * - 4 KiB pages
+     - 1,024 entries in 4 ways of 256 sets, indexed by VPN bits 7:0. Tags
+       and translations are in one single-port RAM per way, and the valid
+       bits are flops.
+   * - Superpages
+     - 8 entries, fully associative, in flops. They hold 2 MiB, 1 GiB and
+       512 GiB pages and the 4 KiB pieces split from superpages.
+   * - Page-walk cache
+     - 8 entries, fully associative, in flops.
+
+Every entry is tagged with its VPN and its translation regime: translated
+(S- or U-mode with Sv39 or Sv48), bare (S- or U-mode without translation)
+or M-mode. Bare and M-mode entries are identity mappings that carry the
+PMP permissions, and they are cached like translated ones. A probe of the
+two arrays finds at most one matching entry, and an entry is used only by
+a request of its own regime.
+
+A request taken in cycle *t* probes in cycle *t* + 1 and, on a hit, is
+answered in cycle *t* + 3. The L1 TLB fills in that cycle, so an L1 miss
+that hits in the L2 TLB is answered four cycles after the L1 lookup that
+missed. A fill of the L2 TLB takes the RAM port and delays a probe by one
+cycle. When more than one request waits to probe, the oldest probes
+first.
+
+A hit checks the page permissions against the request as a walk would, so
+the answer is the same as from a walk of the same page tables. A store
+with ``req_dirty`` set that hits an entry with D clear is not answered
+from the entry but walks, so that the walk sets D. With ``menvcfg.ADUE``
+clear the same store takes a page fault. A PMP denial is never reported
+by dgf_mmu. The entry is filled with its PMP bits, and the L1 TLB reports
+the access fault.
+
+A walk that ends without a fault fills the L2 TLB in the cycle it
+answers. A 4 KiB page goes to the way of its set whose valid bit is clear,
+else to a pseudo-randomly chosen way. A store that walks only to set D
+refills the way in which its entry was found. Superpages and split pieces
+go to the superpage array, in the entry that already holds the same page
+if there is one, else in a free entry, else in a pseudo-random one.
+
+Page-walk cache
+~~~~~~~~~~~~~~~
+
+An entry holds a non-leaf PTE's target: the PPN of a page table at level
+2, 1 or 0, tagged with that level and the VPN bits above the level's
+index. It is probed with the L2 TLB, and a walk starts at the deepest
+table that hits instead of at the root. The walk still checks PMP for
+every table that it reads. A pointer PTE is cached when a walk reads it
+without a fault and its PPN lies below 2^40. A fill replaces the entry of
+the same level and prefix, else a free entry, else entries in turn.
+Identity regimes do not use the page-walk cache.
+
+Walkers
+~~~~~~~
+
+A request that misses in the L2 TLB takes a free walker in the cycle
+after its probe, and the walk starts in the next cycle. A request whose
+page (the 4 KiB VPN and the regime) is being walked for another request
+waits for that walk and probes again when any walk ends, so one page is
+never walked twice at once and never filled twice. A request that finds
+both walkers busy also waits and probes again when a walk ends. Because
+the oldest waiting request probes first, the next free walker goes to
+it, and neither TLB can starve the other.
+
+A walk that faults answers its requester and fills nothing. A request
+that waited for it then probes, misses and walks for itself, because the
+fault may depend on the access. When both walkers end in one cycle,
+walker 0 answers first and walker 1 in the next cycle. Walkers share the
+one page-table port to the D-cache, alternating when both ask.
+
+Flushes
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cause
+     - Flushed in the cycle after the cause is seen
+   * - Write to ``satp``, a PMP CSR or ``menvcfg`` (``tlb_flush`` pulse)
+     - Every entry of both L1 TLBs, both L2 TLB arrays and the page-walk
+       cache.
+   * - ``sfence.vma`` with rs1 = x0
+     - The same.
+   * - ``sfence.vma`` with an address
+     - In the L1 TLBs, the entries that hold the address and every split
+       entry. In the L2 TLB, all four ways of the address's set, the
+       superpage entries that hold the address and every split entry. The
+       whole page-walk cache.
+
+Every flush clears valid bits held in flops, all in that one cycle, and
+never reads a RAM. In the same cycle every walk is aborted, every request
+slot and probe is dropped and no answer is given. A walk waiting for a
+D-cache response finishes its read but fills nothing. ``sfence_done`` is
+asserted two cycles after ``sfence_request`` is first seen, and a new
+request needs ``sfence_request`` low for a cycle first.
+
+Address-space identifiers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The TLBs hold no ASID (ASIDLEN is 0 in the TLBs, although the 16-bit
+``satp.ASID`` field is writable). Every write to ``satp`` flushes all
+translations, and ``sfence.vma`` ignores rs2 and flushes every address
+space. The G bit of a PTE is therefore not stored.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Event
+     - Pulsed by dgf_mmu, at most once per cycle
+   * - 18
+     - The first probe of a request finds no entry that it can use, so the
+       request walks or waits for a walk. This includes a store that walks
+       to set D.
+   * - 19
+     - A walker starts a walk. A walk that restarts because its PTE
+       changed under an A/D update is not counted again.
+   * - 20
+     - A walk starts below the root from a page-walk cache entry.
+
+Events 3 and 5 count the misses that the ITLB and the DTLB launch.
 
 Protocol models
 ---------------
