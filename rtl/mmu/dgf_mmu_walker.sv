@@ -9,15 +9,19 @@ module dgf_mmu_walker
 ) (
     input logic clk,
     input logic rst_n,
-    input logic abort,
+    input logic flush,
 
     // request
-    input  logic                req_valid,
-    output logic                req_ready,
-    input  logic    [VPN_W-1:0] req_vpn,
-    input  access_e             req_access,
-    input  logic                req_dirty,
-    input  priv_e               req_priv,
+    input  logic                 req_valid,
+    output logic                 req_ready,
+    input  logic    [ VPN_W-1:0] req_vpn,
+    input  access_e              req_access,
+    input  logic                 req_dirty,
+    input  priv_e                req_priv,
+    // first table from the page-walk cache, when cached is set
+    input  logic                 req_cached,
+    input  logic    [       1:0] req_level,
+    input  logic    [PAGE_W-1:0] req_table,
 
     // context
     input logic      [          3:0] satp_mode,
@@ -27,13 +31,18 @@ module dgf_mmu_walker
     input logic                      adue,
     input pmp_rule_t [  NUM_PMP-1:0] rules,
 
-    // result, one cycle
+    // result, held until taken
     output logic                   resp_valid,
+    input  logic                   resp_ready,
     output logic       [VPN_W-1:0] resp_vpn,
-    output access_e                resp_access,
     output tlb_entry_t             resp_entry,
     output logic                   resp_page_fault,
     output logic                   resp_access_fault,
+
+    // pointer ptes for the page-walk cache
+    output logic              cache_fill,
+    output logic [       1:0] cache_level,
+    output logic [PAGE_W-1:0] cache_table,
 
     // page-table port
     output logic                ptw_req_valid,
@@ -81,6 +90,9 @@ module dgf_mmu_walker
   access_e access;
   logic dirty;
   priv_e priv;
+  logic cached;
+  logic [1:0] cached_level;
+  logic [PAGE_W-1:0] cached_table;
 
   // walk
   logic translated;
@@ -190,11 +202,11 @@ module dgf_mmu_walker
     if (!rst_n) begin
       state   <= IDLE;
       aborted <= 1'b0;
-    end else if (abort && !outstanding) begin
+    end else if (flush && !outstanding) begin
       state   <= IDLE;
       aborted <= 1'b0;
     end else begin
-      if (abort) begin
+      if (flush) begin
         aborted <= 1'b1;
       end
       case (state)
@@ -220,8 +232,8 @@ module dgf_mmu_walker
         end
         PTE_WAIT: begin
           if (ptw_resp_valid) begin
-            state <= (aborted || abort) ? IDLE : (ptw_resp_error ? RESPOND : PTE_DECODE);
-            if (aborted || abort) begin
+            state <= (aborted || flush) ? IDLE : (ptw_resp_error ? RESPOND : PTE_DECODE);
+            if (aborted || flush) begin
               aborted <= 1'b0;
             end
           end
@@ -248,7 +260,7 @@ module dgf_mmu_walker
         end
         UPDATE_WAIT: begin
           if (ptw_resp_valid) begin
-            if (aborted || abort) begin
+            if (aborted || flush) begin
               state   <= IDLE;
               aborted <= 1'b0;
             end else if (ptw_resp_error) begin
@@ -272,7 +284,9 @@ module dgf_mmu_walker
           end
         end
         RESPOND: begin
-          state <= IDLE;
+          if (resp_ready) begin
+            state <= IDLE;
+          end
         end
         default: begin
           state <= IDLE;
@@ -289,6 +303,9 @@ module dgf_mmu_walker
         access <= req_access;
         dirty  <= req_dirty;
         priv   <= req_priv;
+        cached <= req_cached;
+        cached_level <= req_level;
+        cached_table <= req_table;
       end
       START: begin
         translated     <= start_translated;
@@ -306,6 +323,10 @@ module dgf_mmu_walker
         entry.io       <= 1'b1;
         level          <= (satp_mode == SatpSv39) ? 2'd2 : 2'd3;
         table_ppn      <= satp_ppn;
+        if (cached) begin
+          level     <= cached_level;
+          table_ppn <= PTE_PPN_W'(cached_table);
+        end
         if (!start_translated) begin
           // identity: try one 2 MiB entry first
           query_base    <= vpn[PAGE_W-1:0] & ~level_mask(2'd1);
@@ -313,7 +334,7 @@ module dgf_mmu_walker
           query_machine <= (priv == PRIV_M);
         end else begin
           page_fault    <= sv39_bad;
-          query_base    <= satp_ppn[PAGE_W-1:0];
+          query_base    <= cached ? cached_table : satp_ppn[PAGE_W-1:0];
           query_level   <= 2'd0;
           query_machine <= 1'b0;
         end
@@ -391,14 +412,20 @@ module dgf_mmu_walker
     endcase
   end
 
-  assign req_ready = (state == IDLE) && !abort;
+  assign req_ready = (state == IDLE) && !flush;
 
-  assign resp_valid = (state == RESPOND) && !abort;
+  assign resp_valid = (state == RESPOND) && !flush;
   assign resp_vpn = vpn;
-  assign resp_access = access;
   assign resp_entry = entry;
   assign resp_page_fault = page_fault;
   assign resp_access_fault = access_fault && !page_fault;
+
+  // a pointer is kept only when it leads on without a fault and names a page below 2^40
+  assign cache_fill = (state == PTE_DECODE) && !flush && !pte_malformed &&
+      pte_pointer && (level != 2'd0) && !pte_d && !pte_a && !pte_u &&
+      !(|pte_ppn[PTE_PPN_W-1:PAGE_W]);
+  assign cache_level = level - 2'd1;
+  assign cache_table = pte_ppn[PAGE_W-1:0];
 
   assign ptw_req_valid = (state == PTE_READ) || (state == UPDATE_REQUEST);
   assign ptw_req_paddr = {table_ppn[PAGE_W-1:0], vpn_index};
