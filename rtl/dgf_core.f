@@ -96,6 +96,8 @@ rtl/mmu/dgf_mmu.sv
 rtl/mmu/dgf_mmu_pmp_check.sv
 rtl/mmu/dgf_mmu_pmp_rules.sv
 rtl/mmu/dgf_mmu_walker.sv
+rtl/mmu/dgf_mmu_l2tlb.sv
+rtl/mmu/dgf_mmu_walk_cache.sv
 rtl/mmu/dgf_tlb.sv
 rtl/l2/dgf_l2.sv
 rtl/l2/dgf_l2_writer.sv

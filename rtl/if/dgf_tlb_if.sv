@@ -6,6 +6,8 @@ interface dgf_tlb_if;
 
   logic                   req_valid;
   logic                   req_ready;
+  // miss register of the requesting tlb, returned with the answer
+  logic                   req_id;
   logic       [VPN_W-1:0] req_vpn;
   access_e                req_access;
   // a store at the rob head whose page has d clear: set d, then refill
@@ -14,6 +16,7 @@ interface dgf_tlb_if;
   priv_e                  req_priv;
 
   logic                   resp_valid;
+  logic                   resp_id;
   logic       [VPN_W-1:0] resp_vpn;
   access_e                resp_access;
   tlb_entry_t             resp_entry;
@@ -27,11 +30,13 @@ interface dgf_tlb_if;
   modport tlb(
       output req_valid,
       input req_ready,
+      output req_id,
       output req_vpn,
       output req_access,
       output req_dirty,
       output req_priv,
       input resp_valid,
+      input resp_id,
       input resp_vpn,
       input resp_access,
       input resp_entry,
@@ -44,11 +49,13 @@ interface dgf_tlb_if;
   modport mmu(
       input req_valid,
       output req_ready,
+      input req_id,
       input req_vpn,
       input req_access,
       input req_dirty,
       input req_priv,
       output resp_valid,
+      output resp_id,
       output resp_vpn,
       output resp_access,
       output resp_entry,

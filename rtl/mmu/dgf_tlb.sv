@@ -307,6 +307,7 @@ module dgf_tlb
   end
 
   assign mmu.req_valid  = busy && !sent;
+  assign mmu.req_id     = 1'b0;
   assign mmu.req_vpn    = miss_vpn;
   assign mmu.req_access = miss_access;
   assign mmu.req_dirty  = miss_dirty;

@@ -54,6 +54,17 @@ module tb_mmu #(
   int unsigned updates = 0;
   int unsigned dropped = 0;
   int unsigned sfences = 0;
+  int unsigned l2_misses = 0;
+  int unsigned walks = 0;
+  int unsigned cached_walks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      l2_misses += events.l2tlb_miss;
+      walks += events.walk;
+      cached_walks += events.walk_cache_hit;
+    end
+  end
 
   task automatic fail(string what);
     errors++;
@@ -699,6 +710,8 @@ module tb_mmu #(
     rst_n = 1'b0;
     flushing = 0;
     itlb.req_valid = 0;
+    itlb.req_id = 0;
+    dtlb.req_id = 0;
     dtlb.req_valid = 0;
     itlb.req_vpn = '0;
     dtlb.req_vpn = '0;
@@ -739,8 +752,11 @@ module tb_mmu #(
     $display(
         "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates, %0d dropped by %0d sfences and csr writes",
         checked, fills, superpages, splits, page_faults, access_faults, updates, dropped, sfences);
+    $display("tb_mmu: events: %0d l2 tlb misses, %0d walks, %0d from the page-walk cache",
+             l2_misses, walks, cached_walks);
     if (fills < REQUESTS / 10 || page_faults < 50 || access_faults < 20 || updates < 20 ||
-        superpages < 20 || splits < 5 || dropped == 0) begin
+        superpages < 20 || splits < 5 || dropped == 0 || walks == 0 || cached_walks == 0 ||
+        l2_misses == 0 || walks >= checked || cached_walks > walks) begin
       fail("coverage too thin");
     end
     if (errors == 0) $display("PASS tb_mmu");
