@@ -29,11 +29,13 @@ module dgf_mmu_pmp_check
 
   logic [ PAGE_W-1:0] mask;
   logic [BOUND_W-1:0] low;
-  logic [BOUND_W-1:0] high;
+  logic [BOUND_W-1:0] last;
 
+  // The region ends below a bound exactly when its last page lies below it, which keeps an adder
+  // off the path through the rule compares.
   assign mask = level_mask(level);
   assign low  = {1'b0, base & ~mask};
-  assign high = low + {1'b0, mask} + BOUND_W'(1);
+  assign last = {1'b0, base | mask};
 
   // each bound against the region
   logic [NUM_PMP-1:0] low_at_or_above;
@@ -41,7 +43,7 @@ module dgf_mmu_pmp_check
 
   for (genvar i = 0; i < NUM_PMP; i++) begin : g_bound
     assign low_at_or_above[i]  = low >= rules[i].top;
-    assign high_at_or_below[i] = high <= rules[i].top;
+    assign high_at_or_below[i] = last < rules[i].top;
   end
 
   // overlap and cover of each rule
@@ -106,10 +108,10 @@ module dgf_mmu_pmp_check
   logic main1_covers;
   logic main1_touches;
 
-  assign main0_covers = (MAIN0_SIZE != '0) && (low >= Main0Low) && (high <= Main0High);
-  assign main0_touches = (MAIN0_SIZE != '0) && (low < Main0High) && (high > Main0Low);
-  assign main1_covers = (MAIN1_SIZE != '0) && (low >= Main1Low) && (high <= Main1High);
-  assign main1_touches = (MAIN1_SIZE != '0) && (low < Main1High) && (high > Main1Low);
+  assign main0_covers = (MAIN0_SIZE != '0) && (low >= Main0Low) && (last < Main0High);
+  assign main0_touches = (MAIN0_SIZE != '0) && (low < Main0High) && (last >= Main0Low);
+  assign main1_covers = (MAIN1_SIZE != '0) && (low >= Main1Low) && (last < Main1High);
+  assign main1_touches = (MAIN1_SIZE != '0) && (low < Main1High) && (last >= Main1Low);
 
   assign io = !(main0_covers || main1_covers);
 
