@@ -1,6 +1,7 @@
 bind dgf_tlb dgf_tlb_chk #(
     .PORTS  (PORTS),
-    .ENTRIES(ENTRIES)
+    .ENTRIES(ENTRIES),
+    .MISSES (MISSES)
 ) tlb_checker (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -3,6 +3,7 @@ module dgf_tlb_chk
 #(
     parameter int unsigned PORTS = 1,
     parameter int unsigned ENTRIES = 32,
+    parameter int unsigned MISSES = 1,
     localparam int unsigned IndexWidth = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -35,7 +36,7 @@ module dgf_tlb_chk
     input tlb_entry_t [ENTRIES-1:0]                 entry,
     input logic       [  PORTS-1:0]                 entry_hit,
     input logic       [  PORTS-1:0][IndexWidth-1:0] hit_index,
-    input logic                                     busy,
+    input logic       [ MISSES-1:0]                 busy,
     input logic                                     miss_launch
 );
 
@@ -110,26 +111,24 @@ module dgf_tlb_chk
       req_access == ACCESS_STORE)
   else $error("%m: dirty request for a load or fetch");
 
-  assert property (@(posedge clk) disable iff (!rst_n) miss_launch |-> !busy && !flush)
-  else $error("%m: miss launched while a walk is outstanding or in a flush");
+  assert property (@(posedge clk) disable iff (!rst_n) miss_launch |-> !(&busy) && !flush)
+  else $error("%m: miss launched with every miss register busy or in a flush");
 
-  // one request out at a time
-  logic out;
+  // at most MISSES requests out
+  int unsigned out;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      out <= 1'b0;
-    end else if (req_valid && req_ready) begin
-      out <= 1'b1;
-    end else if (resp_valid) begin
-      out <= 1'b0;
+      out <= 0;
+    end else begin
+      out <= out + int'(req_valid && req_ready) - int'(resp_valid);
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) out |-> !req_valid)
-  else $error("%m: second miss request while one is out");
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> out < MISSES)
+  else $error("%m: miss request with %0d out", out);
 
-  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> out && !flush)
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> out > 0 && !flush)
   else $error("%m: answer with no request out, or in a flush cycle");
 
 endmodule

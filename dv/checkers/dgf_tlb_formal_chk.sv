@@ -1,7 +1,8 @@
 module dgf_tlb_formal_chk
   import dgf_pkg::*;
 #(
-    parameter int unsigned PORTS = 1
+    parameter int unsigned PORTS  = 1,
+    parameter int unsigned MISSES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,8 +13,10 @@ module dgf_tlb_formal_chk
 
     input logic             req_valid,
     input logic             req_ready,
+    input logic             req_id,
     input logic [VPN_W-1:0] req_vpn,
     input logic             resp_valid,
+    input logic             resp_id,
     input logic             flush_all,
     input logic             flush_vpn_valid,
     input logic [VPN_W-1:0] flush_vpn,
@@ -27,21 +30,29 @@ module dgf_tlb_formal_chk
 
   logic flush;
   logic answer;
-  logic walk_out;
-  logic [VPN_W-1:0] walk_vpn;
+  logic request_slot;
+  logic answer_slot;
+  logic [1:0] walk_out;
+  logic [1:0][VPN_W-1:0] walk_vpn;
 
-  assign flush  = flush_all || flush_vpn_valid;
-  assign answer = walk_out && resp_valid && !flush;
+  // a tlb with one miss register leaves the ids undriven
+  assign request_slot = (MISSES > 1) ? req_id : 1'b0;
+  assign answer_slot  = (MISSES > 1) ? resp_id : 1'b0;
+  assign flush        = flush_all || flush_vpn_valid;
+  assign answer       = walk_out[answer_slot] && resp_valid && !flush;
 
-  // the walk taken since the last flush and not yet answered
+  // the walks taken since the last flush and not yet answered
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      walk_out <= 1'b0;
-    end else if (req_valid && req_ready) begin
-      walk_out <= 1'b1;
-      walk_vpn <= req_vpn;
-    end else if (resp_valid) begin
-      walk_out <= 1'b0;
+      walk_out <= '0;
+    end else begin
+      if (resp_valid) begin
+        walk_out[answer_slot] <= 1'b0;
+      end
+      if (req_valid && req_ready) begin
+        walk_out[request_slot] <= 1'b1;
+        walk_vpn[request_slot] <= req_vpn;
+      end
     end
   end
 
@@ -71,8 +82,9 @@ module dgf_tlb_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n) fill || fault_write |-> answer)
   else $error("%m: entry or fault record written with no walk out, or in a flush");
 
-  assert property (@(posedge clk) disable iff (!rst_n) fill || fault_write |-> miss_vpn == walk_vpn)
-  else $error("%m: fill for %h, but the walk out asked for %h", miss_vpn, walk_vpn);
+  assert property (@(posedge clk) disable iff (!rst_n) fill || fault_write |->
+      miss_vpn == walk_vpn[answer_slot])
+  else $error("%m: fill for %h, but the walk out asked for %h", miss_vpn, walk_vpn[answer_slot]);
 
   // a flush drops the walk in flight, the fault record and every entry it names
   assert property (@(posedge clk) disable iff (!rst_n) cleared_fault |-> !fault_valid)
@@ -85,14 +97,15 @@ module dgf_tlb_formal_chk
     else $error("%m: port %0d hit %h after a flush, before any walk answered", p, lookup_vpn[p]);
   end
 
-  // one walk out at a time
-  assert property (@(posedge clk) disable iff (!rst_n) walk_out |-> !req_valid)
-  else $error("%m: miss request while a walk is out");
+  // one walk out for each miss register
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !walk_out[request_slot])
+  else $error("%m: miss request while the walk of its register is out");
 
 endmodule
 
 bind dgf_tlb dgf_tlb_formal_chk #(
-    .PORTS(PORTS)
+    .PORTS (PORTS),
+    .MISSES(MISSES)
 ) tlb_formal_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -101,13 +114,15 @@ bind dgf_tlb dgf_tlb_formal_chk #(
     .hit            (hit),
     .req_valid      (mmu.req_valid),
     .req_ready      (mmu.req_ready),
+    .req_id         (mmu.req_id),
     .req_vpn        (mmu.req_vpn),
     .resp_valid     (mmu.resp_valid),
+    .resp_id        (mmu.resp_id),
     .flush_all      (mmu.flush_all),
     .flush_vpn_valid(mmu.flush_vpn_valid),
     .flush_vpn      (mmu.flush_vpn),
     .fill           (fill),
     .fault_write    (fault_write),
-    .miss_vpn       (miss_vpn),
+    .miss_vpn       (answer_vpn),
     .fault_valid    (fault_valid)
 );

@@ -76,6 +76,7 @@ module dgf_tlb_formal
       .io           (io),
       .clear_fault  (clear_fault),
       .miss_launch  (miss_launch),
+      .miss_busy    (),
       .mmu          (mmu)
   );
 

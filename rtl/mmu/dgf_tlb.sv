@@ -3,6 +3,8 @@ module dgf_tlb
 #(
     parameter int unsigned ENTRIES = 32,
     parameter int unsigned PORTS = 1,
+    // misses outstanding at once, one or two
+    parameter int unsigned MISSES = 1,
     localparam int unsigned IndexWidth = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -29,6 +31,8 @@ module dgf_tlb
     // the last walk that faulted stays visible until a flush or this pulse
     input  logic clear_fault,
     output logic miss_launch,
+    // a miss is outstanding
+    output logic miss_busy,
 
     dgf_tlb_if.tlb mmu
 );
@@ -123,16 +127,17 @@ module dgf_tlb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // miss register
-  logic busy;
-  logic sent;
-  logic [VPN_W-1:0] miss_vpn;
-  access_e miss_access;
-  logic miss_dirty;
-  priv_e miss_priv;
-  logic miss_identity;
-  logic miss_machine;
-  logic [IndexWidth-1:0] miss_target;
+  // miss registers
+  logic [MISSES-1:0] busy;
+  logic [MISSES-1:0] sent;
+  logic [MISSES-1:0][VPN_W-1:0] miss_vpn;
+  access_e [MISSES-1:0] miss_access;
+  logic [MISSES-1:0] miss_dirty;
+  priv_e [MISSES-1:0] miss_priv;
+  logic [MISSES-1:0] miss_identity;
+  logic [MISSES-1:0] miss_machine;
+  logic [MISSES-1:0] miss_refresh;
+  logic [MISSES-1:0][IndexWidth-1:0] miss_refresh_index;
 
   // fault record
   logic fault_valid;
@@ -244,86 +249,169 @@ module dgf_tlb
     end
   end
 
-  // miss selection, lowest port first
+  // miss selection: the lowest port whose page has no miss out, into the lowest free register
+  localparam int unsigned MissWidth = 1;
+
   logic launch;
   logic [PortWidth-1:0] launch_port;
+  logic [MissWidth-1:0] launch_slot;
   logic flush;
+  logic [PORTS-1:0] pending;
 
   assign flush = mmu.flush_all || mmu.flush_vpn_valid;
+
+  // with one register a pending page also means no free register
+  if (MISSES > 1) begin : g_pending
+    for (genvar p = 0; p < PORTS; p++) begin : g_port
+      always_comb begin
+        pending[p] = 1'b0;
+        for (int m = 0; m < MISSES; m++) begin
+          if (busy[m] && (miss_vpn[m] == lookup_vpn[p])) begin
+            pending[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_single
+    assign pending = '0;
+  end
 
   always_comb begin
     launch      = 1'b0;
     launch_port = '0;
+    launch_slot = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
-      if (lookup_valid[p] && !hit[p]) begin
-        launch      = !busy && !flush;
+      if (lookup_valid[p] && !hit[p] && !pending[p]) begin
+        launch      = !(&busy) && !flush;
         launch_port = PortWidth'(p);
+      end
+    end
+    for (int m = MISSES - 1; m >= 0; m--) begin
+      if (!busy[m]) begin
+        launch_slot = MissWidth'(m);
       end
     end
   end
 
   assign miss_launch = launch;
+  assign miss_busy   = |busy;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy <= 1'b0;
-      sent <= 1'b0;
-    end else if (flush) begin
-      busy <= 1'b0;
-      sent <= 1'b0;
-    end else if (launch) begin
-      busy <= 1'b1;
-      sent <= 1'b0;
-    end else begin
-      if (mmu.req_valid && mmu.req_ready) begin
-        sent <= 1'b1;
-      end
-      if (mmu.resp_valid && sent) begin
-        busy <= 1'b0;
-        sent <= 1'b0;
-      end
-    end
-  end
-
-  // The miss register, the fault record and every entry load on gated clocks. The write data
-  // is common to all entries, so no register needs a hold multiplexer.
-  logic miss_clk;
-
-  dgf_clock_gate u_miss_gate (
-      .clk        (clk),
-      .enable     (launch),
-      .test_enable(1'b0),
-      .gated_clk  (miss_clk)
-  );
-
-  always_ff @(posedge miss_clk) begin
-    miss_vpn      <= lookup_vpn[launch_port];
-    miss_access   <= lookup_access[launch_port];
-    miss_dirty    <= lookup_dirty[launch_port] && (lookup_access[launch_port] == ACCESS_STORE);
-    miss_priv     <= priv;
-    miss_identity <= !translate;
-    miss_machine  <= machine;
-    miss_target   <= refresh[launch_port] ? hit_index[launch_port] : victim;
-  end
-
-  assign mmu.req_valid  = busy && !sent;
-  assign mmu.req_id     = 1'b0;
-  assign mmu.req_vpn    = miss_vpn;
-  assign mmu.req_access = miss_access;
-  assign mmu.req_dirty  = miss_dirty;
-  assign mmu.req_priv   = miss_priv;
-
-  // fill and fault record
+  // answer
+  logic [MissWidth-1:0] answer_slot;
   logic answer;
   logic answer_fault;
   logic fill;
   logic fault_write;
-  logic fault_clk;
+  logic [IndexWidth-1:0] fill_target;
+  logic [VPN_W-1:0] answer_vpn;
 
-  assign answer       = mmu.resp_valid && busy && sent && !flush;
+  assign answer_slot  = (MISSES > 1) ? MissWidth'(mmu.resp_id) : '0;
+  assign answer       = mmu.resp_valid && busy[answer_slot] && sent[answer_slot] && !flush;
   assign answer_fault = mmu.resp_page_fault || mmu.resp_access_fault;
   assign fill         = answer && !answer_fault;
   assign fault_write  = answer && answer_fault;
+  assign fill_target  = miss_refresh[answer_slot] ? miss_refresh_index[answer_slot] : victim;
+  assign answer_vpn   = miss_vpn[answer_slot];
+
+  // request: the register shown first stays until taken
+  logic [MissWidth-1:0] request_slot;
+  logic [MissWidth-1:0] shown_slot;
+  logic shown;
+
+  always_comb begin
+    request_slot = '0;
+    for (int m = MISSES - 1; m >= 0; m--) begin
+      if (busy[m] && !sent[m]) begin
+        request_slot = MissWidth'(m);
+      end
+    end
+    if (shown) begin
+      request_slot = shown_slot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shown <= 1'b0;
+    end else begin
+      shown <= mmu.req_valid && !mmu.req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shown_slot <= request_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      busy <= '0;
+      sent <= '0;
+    end else begin
+      for (int m = 0; m < MISSES; m++) begin
+        if (launch && (launch_slot == MissWidth'(m))) begin
+          busy[m] <= 1'b1;
+          sent[m] <= 1'b0;
+        end else if (answer && (answer_slot == MissWidth'(m))) begin
+          busy[m] <= 1'b0;
+          sent[m] <= 1'b0;
+        end else if (mmu.req_valid && mmu.req_ready && (request_slot == MissWidth'(m))) begin
+          sent[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The miss registers, the fault record and every entry load on gated clocks. The write data
+  // is common to all entries, so no register needs a hold multiplexer.
+  for (genvar m = 0; m < MISSES; m++) begin : g_miss
+    logic miss_clk;
+
+    dgf_clock_gate u_miss_gate (
+        .clk        (clk),
+        .enable     (launch && (launch_slot == MissWidth'(m))),
+        .test_enable(1'b0),
+        .gated_clk  (miss_clk)
+    );
+
+    logic [VPN_W-1:0] stored_vpn;
+    access_e stored_access;
+    logic stored_dirty;
+    priv_e stored_priv;
+    logic stored_identity;
+    logic stored_machine;
+    logic stored_refresh;
+    logic [IndexWidth-1:0] stored_refresh_index;
+
+    always_ff @(posedge miss_clk) begin
+      stored_vpn <= lookup_vpn[launch_port];
+      stored_access <= lookup_access[launch_port];
+      stored_dirty <= lookup_dirty[launch_port] && (lookup_access[launch_port] == ACCESS_STORE);
+      stored_priv <= priv;
+      stored_identity <= !translate;
+      stored_machine <= machine;
+      stored_refresh <= refresh[launch_port];
+      stored_refresh_index <= hit_index[launch_port];
+    end
+
+    assign miss_vpn[m]           = stored_vpn;
+    assign miss_access[m]        = stored_access;
+    assign miss_dirty[m]         = stored_dirty;
+    assign miss_priv[m]          = stored_priv;
+    assign miss_identity[m]      = stored_identity;
+    assign miss_machine[m]       = stored_machine;
+    assign miss_refresh[m]       = stored_refresh;
+    assign miss_refresh_index[m] = stored_refresh_index;
+  end
+
+  assign mmu.req_valid  = busy[request_slot] && !sent[request_slot];
+  assign mmu.req_id     = 1'(request_slot);
+  assign mmu.req_vpn    = miss_vpn[request_slot];
+  assign mmu.req_access = miss_access[request_slot];
+  assign mmu.req_dirty  = miss_dirty[request_slot];
+  assign mmu.req_priv   = miss_priv[request_slot];
+
+  // fill and fault record
+  logic fault_clk;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     logic entry_clk;
@@ -333,14 +421,14 @@ module dgf_tlb
 
     dgf_clock_gate u_gate (
         .clk        (clk),
-        .enable     (fill && (miss_target == IndexWidth'(e))),
+        .enable     (fill && (fill_target == IndexWidth'(e))),
         .test_enable(1'b0),
         .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk) begin
-      stored_vpn     <= miss_vpn;
-      stored_machine <= miss_machine;
+      stored_vpn     <= answer_vpn;
+      stored_machine <= miss_machine[answer_slot];
       stored_entry   <= mmu.resp_entry;
     end
 
@@ -367,10 +455,10 @@ module dgf_tlb
   );
 
   always_ff @(posedge fault_clk) begin
-    fault_record.vpn      <= miss_vpn;
-    fault_record.access   <= miss_access;
-    fault_record.identity <= miss_identity;
-    fault_record.machine  <= miss_machine;
+    fault_record.vpn      <= answer_vpn;
+    fault_record.access   <= miss_access[answer_slot];
+    fault_record.identity <= miss_identity[answer_slot];
+    fault_record.machine  <= miss_machine[answer_slot];
     fault_record.page     <= mmu.resp_page_fault;
   end
 
@@ -387,7 +475,7 @@ module dgf_tlb
         valid[e] <= 1'b0;
       end else if (mmu.flush_vpn_valid && (address_hit || entry[e].split)) begin
         valid[e] <= 1'b0;
-      end else if (fill && (miss_target == IndexWidth'(e))) begin
+      end else if (fill && (fill_target == IndexWidth'(e))) begin
         valid[e] <= 1'b1;
       end
     end

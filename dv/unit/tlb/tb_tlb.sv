@@ -55,6 +55,7 @@ module tb_tlb #(
       .io           (io),
       .clear_fault  (clear_fault),
       .miss_launch  (miss_launch),
+      .miss_busy    (),
       .mmu          (mmu.tlb)
   );
 
@@ -260,6 +261,7 @@ module tb_tlb #(
     satp_mode = 4'd8;
     mmu.req_ready = 0;
     mmu.resp_valid = 0;
+    mmu.resp_id = 0;
     mmu.resp_vpn = '0;
     mmu.resp_access = ACCESS_LOAD;
     mmu.resp_entry = '0;
