@@ -230,6 +230,7 @@ module dgf_icache
       .io           (tlb_io),
       .clear_fault  (ftq.flush),
       .miss_launch  (),
+      .miss_busy    (),
       .mmu          (itlb)
   );
   /* verilator lint_on PINCONNECTEMPTY */

@@ -115,12 +115,14 @@ module dgf_lsu
   logic load_fault_taken;
   logic store_fault_taken;
   logic miss_launch;
+  logic miss_busy;
 
   assign tlb_access = {ACCESS_STORE, ACCESS_LOAD};
 
   dgf_tlb #(
       .ENTRIES(32),
-      .PORTS  (2)
+      .PORTS  (2),
+      .MISSES (2)
   ) u_dtlb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -140,16 +142,18 @@ module dgf_lsu
       .io           (tlb_io),
       .clear_fault  (load_fault_taken || store_fault_taken),
       .miss_launch  (miss_launch),
+      .miss_busy    (miss_busy),
       .mmu          (dtlb)
   );
 
-  // a walk in flight; loads and stores that missed wait for it to end
+  // Walks in flight. The flag drops for one cycle after every answer, so the loads and stores
+  // that wait retry even while the other miss is still out.
   logic walk_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) walk_pending <= 1'b0;
     else if (dtlb.resp_valid || dtlb.flush_all || dtlb.flush_vpn_valid) walk_pending <= 1'b0;
-    else if (miss_launch) walk_pending <= 1'b1;
+    else if (miss_launch || miss_busy) walk_pending <= 1'b1;
   end
 
   // load queue, store queue and load pipe wiring
