@@ -8,9 +8,9 @@ stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
 gives the rules the RTL must keep and the address translation, then the
-two Murphi models that checked
-them before the RTL was written, what those models decided and found, and
-the tests that follow from their counterexamples. What is seen at the
+two Murphi models that checked them before the RTL was written, what those
+models decided and found, and the tests that follow from their
+counterexamples. What is seen at the
 ports is specified in the interface chapter.
 
 Ordering rules
@@ -229,9 +229,9 @@ Flushes
      - The same.
    * - ``sfence.vma`` with an address
      - In the L1 TLBs, the entries that hold the address and every split
-       entry. In the L2 TLB, all four ways of the address's set, the
-       superpage entries that hold the address and every split entry. The
-       whole page-walk cache.
+       entry. In the L2 TLB, all four ways of the address's set and the
+       whole superpage array, which holds the split entries. The whole
+       page-walk cache.
 
 Every flush clears valid bits held in flops, all in that one cycle, and
 never reads a RAM. In the same cycle every walk is aborted, every request

@@ -98,7 +98,6 @@ module dgf_mmu
 
   // request slots: two for the dtlb, by request id, and one for the itlb
   localparam int unsigned Slots = 3;
-  localparam int unsigned SlotWidth = 2;
   localparam int unsigned FetchSlot = 2;
   localparam int unsigned WayWidth = 2;
   localparam logic [3:0] SatpSv39 = 4'd8;
@@ -145,6 +144,7 @@ module dgf_mmu
   slot_state_e [Slots-1:0] slot_state;
   request_t [Slots-1:0] slot_request;
   logic [Slots-1:0] slot_counted;
+  logic [Slots-1:0] slot_machine;
   logic [Slots-1:0] slot_refresh;
   logic [Slots-1:0][WayWidth-1:0] slot_refresh_way;
   tlb_entry_t [Slots-1:0] slot_entry;
@@ -153,15 +153,19 @@ module dgf_mmu
   // older[i][j]: slot i was taken before slot j
   logic [Slots-1:0][Slots-1:0] older;
 
+  for (genvar s = 0; s < Slots; s++) begin : g_machine
+    assign slot_machine[s] = slot_request[s].machine;
+  end
+
   // intake
   logic translate;
   logic [Slots-1:0] take;
   request_t data_request;
   request_t fetch_request;
-  logic [SlotWidth-1:0] data_slot;
+  logic data_slot;
 
   assign translate = (csr.satp_mode == SatpSv39) || (csr.satp_mode == SatpSv48);
-  assign data_slot = SlotWidth'(dtlb.req_id);
+  assign data_slot = dtlb.req_id;
 
   always_comb begin
     data_request.vpn       = dtlb.req_vpn;
@@ -185,7 +189,7 @@ module dgf_mmu
     if (s == FetchSlot) begin : g_fetch
       assign take[s] = itlb.req_valid && itlb.req_ready;
     end else begin : g_data
-      assign take[s] = dtlb.req_valid && dtlb.req_ready && (data_slot == SlotWidth'(s));
+      assign take[s] = dtlb.req_valid && dtlb.req_ready && (data_slot == 1'(s));
     end
   end
 
@@ -193,7 +197,7 @@ module dgf_mmu
   logic [Slots-1:0] wants_probe;
   logic [Slots-1:0] probe_grant;
   logic probe_valid;
-  logic [SlotWidth-1:0] probe_slot;
+  request_t probe_request;
   logic fill_valid;
 
   for (genvar s = 0; s < Slots; s++) begin : g_wants
@@ -202,7 +206,6 @@ module dgf_mmu
 
   always_comb begin
     probe_grant = '0;
-    probe_slot  = '0;
     for (int s = 0; s < Slots; s++) begin
       logic beaten;
       beaten = 1'b0;
@@ -211,10 +214,14 @@ module dgf_mmu
           beaten = 1'b1;
         end
       end
-      if (wants_probe[s] && !beaten) begin
-        probe_grant[s] = 1'b1;
-        probe_slot     = SlotWidth'(s);
-      end
+      probe_grant[s] = wants_probe[s] && !beaten;
+    end
+  end
+
+  always_comb begin
+    probe_request = '0;
+    for (int s = 0; s < Slots; s++) begin
+      probe_request = probe_request | ({$bits(request_t) {probe_grant[s]}} & slot_request[s]);
     end
   end
 
@@ -222,7 +229,7 @@ module dgf_mmu
 
   // probe result, one cycle on
   logic result_valid;
-  logic [SlotWidth-1:0] result_slot;
+  logic [Slots-1:0] result_slot;
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -234,7 +241,7 @@ module dgf_mmu
 
   always_ff @(posedge clk) begin
     if (probe_valid) begin
-      result_slot <= probe_slot;
+      result_slot <= probe_grant;
     end
   end
 
@@ -253,11 +260,11 @@ module dgf_mmu
       .rst_n           (rst_n),
       .flush_all       (flush_all),
       .flush_vpn_valid (flush_vpn_valid),
-      .flush_vpn       (flush_vpn),
+      .flush_set       (flush_vpn[7:0]),
       .probe_valid     (probe_valid),
-      .probe_vpn       (slot_request[probe_slot].vpn),
-      .probe_identity  (slot_request[probe_slot].identity),
-      .probe_machine   (slot_request[probe_slot].machine),
+      .probe_vpn       (probe_request.vpn),
+      .probe_identity  (probe_request.identity),
+      .probe_machine   (probe_request.machine),
       .hit             (l2_hit),
       .hit_entry       (l2_entry),
       .hit_small       (l2_hit_small),
@@ -287,21 +294,26 @@ module dgf_mmu
   logic [Walkers-1:0][PAGE_W-1:0] cache_fill_table;
   logic cache_fill_walker;
 
-  assign probed = slot_request[result_slot];
+  always_comb begin
+    probed = '0;
+    for (int s = 0; s < Slots; s++) begin
+      probed = probed | ({$bits(request_t) {result_slot[s]}} & slot_request[s]);
+    end
+  end
   assign cache_fill_walker = !cache_fill[0];
 
   dgf_mmu_walk_cache u_walk_cache (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (abort),
-      .lookup_vpn  (probed.vpn),
-      .lookup_hit  (cache_hit),
-      .lookup_level(cache_level),
-      .lookup_table(cache_table),
-      .fill_valid  (|cache_fill),
-      .fill_vpn    (resp_vpn[cache_fill_walker]),
-      .fill_level  (cache_fill_level[cache_fill_walker]),
-      .fill_table  (cache_fill_table[cache_fill_walker])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (abort),
+      .lookup_prefix(probed.vpn[VPN_W-1:LEVEL_BITS]),
+      .lookup_hit   (cache_hit),
+      .lookup_level (cache_level),
+      .lookup_table (cache_table),
+      .fill_valid   (|cache_fill),
+      .fill_prefix  (resp_vpn[cache_fill_walker][VPN_W-1:LEVEL_BITS]),
+      .fill_level   (cache_fill_level[cache_fill_walker]),
+      .fill_table   (cache_fill_table[cache_fill_walker])
   );
 
   // outcome of a probe
@@ -345,7 +357,7 @@ module dgf_mmu
   // request probes again rather than wait for a walk that will not end again.
   assign walk_now = result_valid && !answer_now && !walk_end && !same_page && (|walker_free);
   assign walk_walker = !walker_free[0];
-  assign l2_miss_event = result_valid && !answer_now && !slot_counted[result_slot];
+  assign l2_miss_event = result_valid && !answer_now && !(|(slot_counted & result_slot));
 
   always_ff @(posedge clk) begin
     if (!rst_n || abort) begin
@@ -368,7 +380,7 @@ module dgf_mmu
   assign walk_start = launch.valid && !abort;
 
   // walkers
-  logic [Walkers-1:0][SlotWidth-1:0] walker_owner;
+  logic [Walkers-1:0][Slots-1:0] walker_owner;
 
   logic [Walkers-1:0] ptw_valid;
   logic [Walkers-1:0] ptw_ready;
@@ -431,43 +443,49 @@ module dgf_mmu
 
   // walk ends, walker 0 first; each answer goes to its slot and fills the l2 tlb
   logic answer_walker;
-  logic [SlotWidth-1:0] answer_slot;
+  logic [Slots-1:0] answer_slot;
   logic answer_faulted;
 
-  assign resp_ready[0]    = resp_valid[0];
-  assign resp_ready[1]    = resp_valid[1] && !resp_valid[0];
-  assign walk_end         = |resp_valid;
-  assign answer_walker    = !resp_valid[0];
-  assign answer_slot      = walker_owner[answer_walker];
-  assign answer_faulted   = resp_page_fault[answer_walker] || resp_access_fault[answer_walker];
+  assign resp_ready[0]  = resp_valid[0];
+  assign resp_ready[1]  = resp_valid[1] && !resp_valid[0];
+  assign walk_end       = |resp_valid;
+  assign answer_walker  = !resp_valid[0];
+  assign answer_slot    = walker_owner[answer_walker];
+  assign answer_faulted = resp_page_fault[answer_walker] || resp_access_fault[answer_walker];
 
-  assign fill_valid       = walk_end && !answer_faulted;
-  assign fill_vpn         = resp_vpn[answer_walker];
-  assign fill_machine     = slot_request[answer_slot].machine;
-  assign fill_entry       = resp_entry[answer_walker];
-  assign fill_refresh     = slot_refresh[answer_slot];
-  assign fill_refresh_way = slot_refresh_way[answer_slot];
+  assign fill_valid     = walk_end && !answer_faulted;
+  assign fill_vpn       = resp_vpn[answer_walker];
+  assign fill_machine   = |(slot_machine & answer_slot);
+  assign fill_entry     = resp_entry[answer_walker];
+  assign fill_refresh   = |(slot_refresh & answer_slot);
+
+  always_comb begin
+    fill_refresh_way = '0;
+    for (int s = 0; s < Slots; s++) begin
+      fill_refresh_way = fill_refresh_way | ({WayWidth{answer_slot[s]}} & slot_refresh_way[s]);
+    end
+  end
 
   // answers to the tlbs, one per tlb and cycle
   logic [Slots-1:0] slot_sent;
-  logic [SlotWidth-1:0] data_pick;
+  logic data_pick;
 
-  assign data_pick = (slot_state[0] == SLOT_DONE) ? SlotWidth'(0) : SlotWidth'(1);
+  assign data_pick = (slot_state[0] != SLOT_DONE);
 
   always_comb begin
     slot_sent = '0;
-    slot_sent[data_pick] = (slot_state[data_pick] == SLOT_DONE) && !abort;
+    slot_sent[{1'b0, data_pick}] = (slot_state[data_pick] == SLOT_DONE) && !abort;
     slot_sent[FetchSlot] = (slot_state[FetchSlot] == SLOT_DONE) && !abort;
   end
 
   always_comb begin
     dtlb.resp_valid        = slot_sent[0] || slot_sent[1];
-    dtlb.resp_id           = data_pick[0];
+    dtlb.resp_id           = data_pick;
     dtlb.resp_vpn          = slot_request[data_pick].vpn;
     dtlb.resp_access       = slot_request[data_pick].access;
     dtlb.resp_entry        = slot_entry[data_pick];
-    dtlb.resp_page_fault   = slot_page_fault[data_pick];
-    dtlb.resp_access_fault = slot_access_fault[data_pick];
+    dtlb.resp_page_fault   = slot_page_fault[{1'b0, data_pick}];
+    dtlb.resp_access_fault = slot_access_fault[{1'b0, data_pick}];
     itlb.resp_valid        = slot_sent[FetchSlot];
     itlb.resp_id           = 1'b0;
     itlb.resp_vpn          = slot_request[FetchSlot].vpn;
@@ -497,7 +515,7 @@ module dgf_mmu
             end
           end
           SLOT_PROBE: begin
-            if (result_valid && (result_slot == SlotWidth'(s))) begin
+            if (result_valid && result_slot[s]) begin
               if (answer_now) begin
                 slot_state[s] <= SLOT_DONE;
               end else if (walk_end) begin
@@ -515,7 +533,7 @@ module dgf_mmu
             end
           end
           SLOT_WALK: begin
-            if (walk_end && (answer_slot == SlotWidth'(s))) begin
+            if (walk_end && answer_slot[s]) begin
               slot_state[s] <= SLOT_DONE;
             end
           end
@@ -540,7 +558,7 @@ module dgf_mmu
         slot_counted[s] <= 1'b0;
         slot_refresh[s] <= 1'b0;
       end
-      if (result_valid && (result_slot == SlotWidth'(s))) begin
+      if (result_valid && result_slot[s]) begin
         slot_counted[s]      <= slot_counted[s] || !answer_now;
         slot_refresh[s]      <= l2_hit && l2_hit_small;
         slot_refresh_way[s]  <= l2_hit_way;
@@ -548,7 +566,7 @@ module dgf_mmu
         slot_page_fault[s]   <= answer_fault;
         slot_access_fault[s] <= 1'b0;
       end
-      if (walk_end && (slot_state[s] == SLOT_WALK) && (answer_slot == SlotWidth'(s))) begin
+      if (walk_end && (slot_state[s] == SLOT_WALK) && answer_slot[s]) begin
         slot_entry[s]        <= resp_entry[answer_walker];
         slot_page_fault[s]   <= resp_page_fault[answer_walker];
         slot_access_fault[s] <= resp_access_fault[answer_walker];

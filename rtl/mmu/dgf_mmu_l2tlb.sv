@@ -12,9 +12,9 @@ module dgf_mmu_l2tlb
     input logic clk,
     input logic rst_n,
 
-    input logic             flush_all,
-    input logic             flush_vpn_valid,
-    input logic [VPN_W-1:0] flush_vpn,
+    input logic                flush_all,
+    input logic                flush_vpn_valid,
+    input logic [SetWidth-1:0] flush_set,
 
     // probe, answered in the next cycle; never in a fill cycle
     input  logic                      probe_valid,
@@ -63,14 +63,12 @@ module dgf_mmu_l2tlb
   logic [SETS-1:0][WAYS-1:0] valid;
   logic [SetWidth-1:0] probe_set;
   logic [SetWidth-1:0] fill_set;
-  logic [SetWidth-1:0] flush_set;
   logic fill_small;
   logic [WAYS-1:0] fill_set_valid;
   logic [WayWidth-1:0] fill_way;
 
   assign probe_set = probe_vpn[SetWidth-1:0];
   assign fill_set = fill_vpn[SetWidth-1:0];
-  assign flush_set = flush_vpn[SetWidth-1:0];
   assign fill_small = fill_valid && (fill_entry.level == 2'd0) && !fill_entry.split;
 
   // victim: a free way, else a pseudo-random one
@@ -167,7 +165,6 @@ module dgf_mmu_l2tlb
   tlb_entry_t [SUPERPAGES-1:0] super_entry;
   logic [SUPERPAGES-1:0] super_hit;
   logic [SUPERPAGES-1:0] super_same;
-  logic [SUPERPAGES-1:0] super_flush;
   logic fill_super;
   logic [SuperWidth-1:0] super_victim;
 
@@ -180,9 +177,6 @@ module dgf_mmu_l2tlb
     assign super_same[e] = super_valid[e] && vpn_matches(
         fill_vpn, super_vpn[e], super_entry[e].level
     ) && (super_machine[e] == fill_machine) && (super_entry[e].identity == fill_entry.identity);
-    assign super_flush[e] = super_entry[e].split || vpn_matches(
-        flush_vpn, super_vpn[e], super_entry[e].level
-    );
   end
 
   // victim: the entry of the same page, else a free one, else a pseudo-random one
@@ -200,17 +194,12 @@ module dgf_mmu_l2tlb
     end
   end
 
+  // an sfence.vma by address drops every superpage, and with them the split pieces
   always_ff @(posedge clk) begin
-    if (!rst_n || flush_all) begin
+    if (!rst_n || flush_all || flush_vpn_valid) begin
       super_valid <= '0;
-    end else begin
-      for (int e = 0; e < SUPERPAGES; e++) begin
-        if (flush_vpn_valid && super_flush[e]) begin
-          super_valid[e] <= 1'b0;
-        end else if (fill_super && (super_victim == SuperWidth'(e))) begin
-          super_valid[e] <= 1'b1;
-        end
-      end
+    end else if (fill_super) begin
+      super_valid[super_victim] <= 1'b1;
     end
   end
 

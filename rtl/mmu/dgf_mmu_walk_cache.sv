@@ -10,27 +10,28 @@ module dgf_mmu_walk_cache
     input logic flush,
 
     // lookup: the deepest cached table on the path of a page
-    input  logic [ VPN_W-1:0] lookup_vpn,
-    output logic              lookup_hit,
-    output logic [       1:0] lookup_level,
-    output logic [PAGE_W-1:0] lookup_table,
+    input  logic [VPN_W-1:LEVEL_BITS] lookup_prefix,
+    output logic                      lookup_hit,
+    output logic [               1:0] lookup_level,
+    output logic [        PAGE_W-1:0] lookup_table,
 
-    input logic              fill_valid,
-    input logic [ VPN_W-1:0] fill_vpn,
-    input logic [       1:0] fill_level,
-    input logic [PAGE_W-1:0] fill_table
+    input logic                      fill_valid,
+    input logic [VPN_W-1:LEVEL_BITS] fill_prefix,
+    input logic [               1:0] fill_level,
+    input logic [        PAGE_W-1:0] fill_table
 );
 
   localparam int unsigned Levels = 3;
+  localparam int unsigned PrefixWidth = VPN_W - LEVEL_BITS;
 
   // vpn bits above the index into a table of this level
-  function automatic logic [VPN_W-1:0] prefix_mask(logic [1:0] level);
-    return ~VPN_W'(level_mask(level + 2'd1));
+  function automatic logic [PrefixWidth-1:0] prefix_mask(logic [1:0] level);
+    return ~PrefixWidth'(level_mask(level + 2'd1) >> LEVEL_BITS);
   endfunction
 
   logic [ENTRIES-1:0] valid;
   logic [ENTRIES-1:0][1:0] level;
-  logic [ENTRIES-1:0][VPN_W-1:0] prefix;
+  logic [ENTRIES-1:0][PrefixWidth-1:0] prefix;
   logic [ENTRIES-1:0][PAGE_W-1:0] table_page;
 
   // lookup
@@ -39,7 +40,10 @@ module dgf_mmu_walk_cache
   logic [ENTRIES-1:0] chosen;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_match
-    assign match[e] = valid[e] && (((lookup_vpn ^ prefix[e]) & prefix_mask(level[e])) == '0);
+    logic [PrefixWidth-1:0] differ;
+
+    assign differ   = (lookup_prefix ^ prefix[e]) & prefix_mask(level[e]);
+    assign match[e] = valid[e] && (differ == '0);
     for (genvar l = 0; l < Levels; l++) begin : g_level
       assign match_at[l][e] = match[e] && (level[e] == 2'(l));
     end
@@ -72,9 +76,10 @@ module dgf_mmu_walk_cache
   logic [IndexWidth-1:0] victim;
 
   for (genvar e = 0; e < ENTRIES; e++) begin : g_same
-    assign same[e] = valid[e] && (level[e] == fill_level) && (((fill_vpn ^ prefix[e]) & prefix_mask(
-        fill_level
-    )) == '0);
+    logic [PrefixWidth-1:0] differ;
+
+    assign differ  = (fill_prefix ^ prefix[e]) & prefix_mask(fill_level);
+    assign same[e] = valid[e] && (level[e] == fill_level) && (differ == '0);
   end
 
   always_comb begin
@@ -106,7 +111,7 @@ module dgf_mmu_walk_cache
   always_ff @(posedge clk) begin
     if (fill_valid) begin
       level[victim]      <= fill_level;
-      prefix[victim]     <= fill_vpn & prefix_mask(fill_level);
+      prefix[victim]     <= fill_prefix & prefix_mask(fill_level);
       table_page[victim] <= fill_table;
     end
   end
