@@ -18,5 +18,10 @@ bind dgf_mmu dgf_mmu_chk mmu_checker (
     .ptw_resp_valid  (ptw.resp_valid),
     .ptw_resp_id     (ptw.resp_id),
     .sfence_request  (fence.sfence_request),
-    .sfence_done     (fence.sfence_done)
+    .sfence_done     (fence.sfence_done),
+    .walker_idle     (walker_idle),
+    .walker_aborted  ({g_walker[1].u_walker.aborted, g_walker[0].u_walker.aborted}),
+    .walker_vpn      (resp_vpn),
+    .walker_priv     ({g_walker[1].u_walker.priv, g_walker[0].u_walker.priv}),
+    .satp_mode       (csr.satp_mode)
 );

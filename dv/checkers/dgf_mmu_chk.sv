@@ -23,7 +23,14 @@ module dgf_mmu_chk
     input logic                ptw_resp_id,
 
     input logic sfence_request,
-    input logic sfence_done
+    input logic sfence_done,
+
+    // walkers that will answer, and the regime each one walks in
+    input logic  [1:0]            walker_idle,
+    input logic  [1:0]            walker_aborted,
+    input logic  [1:0][VPN_W-1:0] walker_vpn,
+    input priv_e [1:0]            walker_priv,
+    input logic  [3:0]            satp_mode
 );
 
   logic flush;
@@ -95,6 +102,25 @@ module dgf_mmu_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(flush_all && flush_vpn_valid))
   else $error("%m: both flush kinds at once");
+
+  // No page is walked by both walkers at once. A walker reads as busy in a flush cycle and while
+  // an aborted read drains, and neither case counts.
+  logic [1:0] walker_busy;
+  logic [1:0] walker_machine;
+
+  assign walker_busy = ~walker_idle & ~walker_aborted & {2{!flush}};
+
+  logic [1:0] walker_identity;
+
+  for (genvar w = 0; w < 2; w++) begin : g_regime
+    assign walker_machine[w]  = walker_priv[w] == PRIV_M;
+    assign walker_identity[w] = walker_machine[w] || !(satp_mode inside {4'd8, 4'd9});
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !(&walker_busy &&
+      walker_vpn[0] == walker_vpn[1] && walker_machine[0] == walker_machine[1] &&
+      walker_identity[0] == walker_identity[1]))
+  else $error("%m: both walkers walk page %h", walker_vpn[0]);
 
   // sfence: done follows the request and a flush
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

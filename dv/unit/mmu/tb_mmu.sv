@@ -520,8 +520,11 @@ module tb_mmu #(
   int unsigned outstanding = 0;
   int unsigned issued = 0;
 
-  task automatic requester(int side);
-    string name = side ? "itlb" : "dtlb";
+  // the two dtlb requesters, one per request id, share its request channel
+  semaphore dtlb_channel = new(1);
+
+  task automatic requester(int side, int id);
+    string name = side ? "itlb" : $sformatf("dtlb id %0d", id);
     forever begin
       logic [VPN_W-1:0] vpn;
       access_e access;
@@ -541,6 +544,7 @@ module tb_mmu #(
       access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
       dirty = (access == ACCESS_STORE) && ($urandom_range(99) < 30);
       priv = mode_priv;
+      if (!side) dtlb_channel.get(1);
       if (side) begin
         itlb.req_valid = 1'b1;
         itlb.req_vpn = vpn;
@@ -549,6 +553,7 @@ module tb_mmu #(
         itlb.req_priv = priv;
       end else begin
         dtlb.req_valid = 1'b1;
+        dtlb.req_id = 1'(id);
         dtlb.req_vpn = vpn;
         dtlb.req_access = access;
         dtlb.req_dirty = dirty;
@@ -562,14 +567,18 @@ module tb_mmu #(
       @(posedge clk);
       want = reference(vpn, access, dirty, priv);
       @(negedge clk);
-      if (side) itlb.req_valid = 1'b0;
-      else dtlb.req_valid = 1'b0;
+      if (side) begin
+        itlb.req_valid = 1'b0;
+      end else begin
+        dtlb.req_valid = 1'b0;
+        dtlb_channel.put(1);
+      end
       answered = 0;
       gone = 0;
       while (!answered && !gone) begin
         if (itlb.flush_all || itlb.flush_vpn_valid) begin
           gone = 1;
-        end else if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+        end else if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
           answered = 1;
           if (unchecked || config_seen != config_changes) begin
             dropped++;
@@ -589,7 +598,7 @@ module tb_mmu #(
         dropped++;
         // nothing may answer a request that a flush dropped
         repeat (30) begin
-          if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+          if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
             fail($sformatf("%s answered after a flush", name));
           end
           @(negedge clk);
@@ -737,8 +746,9 @@ module tb_mmu #(
     @(posedge clk);
 
     fork
-      requester(0);
-      requester(1);
+      requester(0, 0);
+      requester(0, 1);
+      requester(1, 0);
       begin
         while (issued < REQUESTS) begin
           repeat ($urandom_range(400, 50)) @(posedge clk);
