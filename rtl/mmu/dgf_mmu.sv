@@ -146,6 +146,8 @@ module dgf_mmu
   logic [Slots-1:0] slot_counted;
   logic [Slots-1:0] slot_machine;
   logic [Slots-1:0] slot_refresh;
+  // waiting for a free walker rather than for a walk of its page
+  logic [Slots-1:0] slot_for_walker;
   logic [Slots-1:0][WayWidth-1:0] slot_refresh_way;
   tlb_entry_t [Slots-1:0] slot_entry;
   logic [Slots-1:0] slot_page_fault;
@@ -182,8 +184,8 @@ module dgf_mmu
     fetch_request.machine  = (itlb.req_priv == PRIV_M);
   end
 
-  assign dtlb.req_ready = !abort && (slot_state[data_slot] == SLOT_IDLE);
-  assign itlb.req_ready = !abort && (slot_state[FetchSlot] == SLOT_IDLE);
+  assign dtlb.req_ready = rst_n && !abort && (slot_state[data_slot] == SLOT_IDLE);
+  assign itlb.req_ready = rst_n && !abort && (slot_state[FetchSlot] == SLOT_IDLE);
 
   for (genvar s = 0; s < Slots; s++) begin : g_take
     if (s == FetchSlot) begin : g_fetch
@@ -528,7 +530,7 @@ module dgf_mmu
             end
           end
           SLOT_WAIT: begin
-            if (walk_end) begin
+            if (walk_end || (slot_for_walker[s] && (|walker_free))) begin
               slot_state[s] <= SLOT_LOOKUP;
             end
           end
@@ -561,6 +563,7 @@ module dgf_mmu
       if (result_valid && result_slot[s]) begin
         slot_counted[s]      <= slot_counted[s] || !answer_now;
         slot_refresh[s]      <= l2_hit && l2_hit_small;
+        slot_for_walker[s]   <= !same_page;
         slot_refresh_way[s]  <= l2_hit_way;
         slot_entry[s]        <= l2_entry;
         slot_page_fault[s]   <= answer_fault;
