@@ -122,6 +122,22 @@ module dgf_mmu_chk
       walker_identity[0] == walker_identity[1]))
   else $error("%m: both walkers walk page %h", walker_vpn[0]);
 
+  // A request out is answered or walked soon after both walkers are idle, since a probe and a
+  // walker start take a few cycles.
+  localparam int unsigned IdleLimit = 16;
+  int unsigned idle_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle)) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles < IdleLimit)
+  else $error("%m: a request waits with both walkers idle");
+
   // sfence: done follows the request and a flush
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       sfence_request

@@ -467,7 +467,8 @@ module tb_mmu #(
         answer.id = ptw.req_id;
         answer.error = ((pa >> 12) == error_page);
         answer.data = read_word(pa);
-        answer.delay = $urandom_range(6, 1);
+        // a few slow reads keep walks in flight across sfences and csr writes
+        answer.delay = ($urandom_range(99) < 3) ? $urandom_range(300, 100) : $urandom_range(6, 1);
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
