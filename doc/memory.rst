@@ -99,9 +99,14 @@ The DTLB holds up to two misses outstanding and the ITLB one. A DTLB miss
 whose page already has a miss outstanding in the DTLB launches nothing and
 waits for that answer. dgf_mmu keeps one request slot for each possible
 outstanding miss, three in all, so a request is taken in the cycle it is
-presented unless a flush is asserted. The request ID names the slot of
-the DTLB and is 0 for the ITLB. An answer carries the ID of its request,
-and at most one answer goes to each L1 TLB per cycle.
+presented unless a flush is asserted or ``rst_n`` is low. The request ID
+names the miss register of the DTLB and is 0 for the ITLB. An answer
+carries the ID of its request, and at most one answer goes to each L1 TLB
+per cycle. The DTLB answers the lower ID first when both are ready.
+
+After every answer the DTLB lets its waiting loads and stores retry, even
+while its other miss is still out, and a retry that misses again on a
+page already out waits for the next answer.
 
 .. list-table:: L1 TLB to dgf_mmu (``dgf_tlb_if``)
    :header-rows: 1
@@ -203,9 +208,10 @@ after its probe, and the walk starts in the next cycle. A request whose
 page (the 4 KiB VPN and the regime) is being walked for another request
 waits for that walk and probes again when any walk ends, so one page is
 never walked twice at once and never filled twice. A request that finds
-both walkers busy also waits and probes again when a walk ends. Because
-the oldest waiting request probes first, the next free walker goes to
-it, and neither TLB can starve the other.
+both walkers busy waits until a walker is free, which includes a walker
+that has drained the read of an aborted walk, and then probes again.
+Because the oldest waiting request probes first, the next free walker
+goes to it, and neither TLB can starve the other.
 
 A walk that faults answers its requester and fills nothing. A request
 that waited for it then probes, misses and walks for itself, because the
