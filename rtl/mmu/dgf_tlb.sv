@@ -325,7 +325,7 @@ module dgf_tlb
         request_slot = MissWidth'(m);
       end
     end
-    if (shown) begin
+    if ((MISSES > 1) && shown) begin
       request_slot = shown_slot;
     end
   end
