@@ -102,7 +102,8 @@ outstanding miss, three in all, so a request is taken in the cycle it is
 presented unless a flush is asserted or ``rst_n`` is low. The request ID
 names the miss register of the DTLB and is 0 for the ITLB. An answer
 carries the ID of its request, and at most one answer goes to each L1 TLB
-per cycle. The DTLB answers the lower ID first when both are ready.
+per cycle. When answers for both DTLB IDs are ready, ID 0 is answered
+first.
 
 After every answer the DTLB lets its waiting loads and stores retry, even
 while its other miss is still out, and a retry that misses again on a
@@ -162,9 +163,10 @@ L2 TLB
 Every entry is tagged with its VPN and its translation regime: translated
 (S- or U-mode with Sv39 or Sv48), bare (S- or U-mode without translation)
 or M-mode. Bare and M-mode entries are identity mappings that carry the
-PMP permissions, and they are cached like translated ones. A probe of the
-two arrays finds at most one matching entry, and an entry is used only by
-a request of its own regime.
+PMP permissions, and they are cached like translated ones. An entry is
+used only by a request of its own regime. Both arrays can match only
+after page tables change without ``sfence.vma``, and the small-page entry
+is then used.
 
 A request taken in cycle *t* probes in cycle *t* + 1 and, on a hit, is
 answered in cycle *t* + 3. The L1 TLB fills in that cycle, so an L1 miss
@@ -181,8 +183,8 @@ clear the same store takes a page fault. A PMP denial is never reported
 by dgf_mmu. The entry is filled with its PMP bits, and the L1 TLB reports
 the access fault.
 
-A walk that ends without a fault fills the L2 TLB in the cycle it
-answers. A 4 KiB page goes to the way of its set whose valid bit is clear,
+A walk that ends without a fault fills the L2 TLB as it ends, and its
+requester is answered in the next cycle. A 4 KiB page goes to the way of its set whose valid bit is clear,
 else to a pseudo-randomly chosen way. A store that walks only to set D
 refills the way in which its entry was found. Superpages and split pieces
 go to the superpage array, in the entry that already holds the same page
@@ -249,8 +251,8 @@ request needs ``sfence_request`` low for a cycle first.
 Address-space identifiers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The TLBs hold no ASID (ASIDLEN is 0 in the TLBs, although the 16-bit
-``satp.ASID`` field is writable). Every write to ``satp`` flushes all
+The TLBs hold no ASID, although all 16 bits of ``satp.ASID`` are
+writable. Every write to ``satp`` flushes all
 translations, and ``sfence.vma`` ignores rs2 and flushes every address
 space. The G bit of a PTE is therefore not stored.
 
