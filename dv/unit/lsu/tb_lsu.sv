@@ -339,6 +339,7 @@ module tb_lsu;
   localparam logic [VPN_W-1:0] FaultVpn = VPN_W'(40'h00_8000_1000 >> 12);
   bit translated;
   bit tlb_dirty_q;
+  bit tlb_id_q;
   bit dirty_pages[logic [VPN_W-1:0]];
   int n_dirty_requests;
 
@@ -534,6 +535,7 @@ module tb_lsu;
         tlb_vpn_q = dtlb.req_vpn;
         tlb_access_q = dtlb.req_access;
         tlb_dirty_q = dtlb.req_dirty;
+        tlb_id_q = dtlb.req_id;
         if (dtlb.req_dirty) n_dirty_requests++;
       end
     end
@@ -828,6 +830,7 @@ module tb_lsu;
           e.pmp_x = 1;
           e.io = !(pa >= (MainBase & ~PADDR_W'(12'hfff)) && pa < MainBase + PADDR_W'(MainBytes));
           dtlb.resp_valid = 1;
+          dtlb.resp_id = tlb_id_q;
           dtlb.resp_vpn = tlb_vpn_q;
           dtlb.resp_access = tlb_access_q;
           dtlb.resp_entry = e;
