@@ -157,12 +157,15 @@ module dgf_tlb
   logic [PORTS-1:0] refresh;
   logic [PORTS-1:0][IndexWidth-1:0] hit_index;
   hit_data_t [PORTS-1:0] hit_data;
+  logic [PORTS-1:0][ENTRIES-1:0] used_by;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [ENTRIES-1:0] address_match;
     logic [ENTRIES-1:0] first;
     outcome_t [ENTRIES-1:0] outcome;
     outcome_t chosen;
+
+    assign used_by[p] = lookup_valid[p] ? first : '0;
 
     for (genvar e = 0; e < ENTRIES; e++) begin : g_match
       assign address_match[e] = valid[e] && vpn_matches(lookup_vpn[p], tag[e], entry[e].level);
@@ -228,9 +231,17 @@ module dgf_tlb
     assign dirty_needed[p] = !fault_hit[p] && chosen.dirty_needed;
   end
 
-  // victim: the first free entry, else a pseudo-random one
-  logic [ LfsrWidth-1:0] lfsr;
+  // Victim: the first free entry, else a pseudo-random one that has been hit since its fill.
+  // A fill that has not been used yet is kept, because with more pages in flight than entries
+  // the fills of younger accesses would otherwise evict the page of an older one before it
+  // replays, again and again.
+  logic [LfsrWidth-1:0] lfsr;
   logic [IndexWidth-1:0] victim;
+  logic [IndexWidth-1:0] random_victim;
+  logic [IndexWidth-1:0] used_victim;
+  logic used_found;
+  logic [ENTRIES-1:0] fresh;
+  logic [ENTRIES-1:0] used;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,7 +252,27 @@ module dgf_tlb
   end
 
   always_comb begin
-    victim = lfsr[IndexWidth-1:0];
+    used = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      used = used | used_by[p];
+    end
+  end
+
+  assign random_victim = lfsr[IndexWidth-1:0];
+
+  always_comb begin
+    used_found  = 1'b0;
+    used_victim = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (valid[e] && !fresh[e]) begin
+        used_found  = 1'b1;
+        used_victim = IndexWidth'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    victim = (fresh[random_victim] && used_found) ? used_victim : random_victim;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!valid[e]) begin
         victim = IndexWidth'(e);
@@ -460,6 +491,21 @@ module dgf_tlb
     fault_record.identity <= miss_identity[answer_slot];
     fault_record.machine  <= miss_machine[answer_slot];
     fault_record.page     <= mmu.resp_page_fault;
+  end
+
+  // fresh bits; a fill that finds every valid entry fresh starts them all over
+  always_ff @(posedge clk) begin
+    if (!rst_n || mmu.flush_all) begin
+      fresh <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (fill && (fill_target == IndexWidth'(e))) begin
+          fresh[e] <= 1'b1;
+        end else if ((fill && (&valid) && !used_found) || used[e]) begin
+          fresh[e] <= 1'b0;
+        end
+      end
+    end
   end
 
   // valid bits; sfence by address also drops every split entry
