@@ -122,13 +122,14 @@ module dgf_mmu_chk
       walker_identity[0] == walker_identity[1]))
   else $error("%m: both walkers walk page %h", walker_vpn[0]);
 
-  // A request out is answered or walked soon after both walkers are idle, since a probe and a
-  // walker start take a few cycles.
+  // With both walkers idle the requests out are answered or walked within a few cycles, since
+  // a probe and a walker start take only a few. The count restarts at every answer, so a stream
+  // of L2 TLB hits does not add up.
   localparam int unsigned IdleLimit = 16;
   int unsigned idle_cycles;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle)) begin
+    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle) || (|tlb_resp_valid)) begin
       idle_cycles <= 0;
     end else begin
       idle_cycles <= idle_cycles + 1;
