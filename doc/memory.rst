@@ -109,6 +109,13 @@ After every answer the DTLB lets its waiting loads and stores retry, even
 while its other miss is still out, and a retry that misses again on a
 page already out waits for the next answer.
 
+An L1 TLB fills a free entry first. Otherwise it replaces a pseudo-random
+entry that has been hit since its own fill, and it keeps an entry that has
+not, because with more pages in flight than entries the fills for younger
+accesses would otherwise keep evicting the page of an older access before
+it replays. When every entry is waiting for its first hit, a fill replaces
+a pseudo-random one and all entries count as hit again.
+
 .. list-table:: L1 TLB to dgf_mmu (``dgf_tlb_if``)
    :header-rows: 1
    :widths: 24 12 64
