@@ -3,7 +3,9 @@ bind dgf_mmu dgf_mmu_chk mmu_checker (
     .rst_n           (rst_n),
     .tlb_req_valid   ({itlb.req_valid, dtlb.req_valid}),
     .tlb_req_ready   ({itlb.req_ready, dtlb.req_ready}),
+    .tlb_req_id      ({itlb.req_id, dtlb.req_id}),
     .tlb_resp_valid  ({itlb.resp_valid, dtlb.resp_valid}),
+    .tlb_resp_id     ({itlb.resp_id, dtlb.resp_id}),
     .flush_all       (itlb.flush_all),
     .flush_vpn_valid (itlb.flush_vpn_valid),
     .ptw_req_valid   (ptw.req_valid),
@@ -16,5 +18,10 @@ bind dgf_mmu dgf_mmu_chk mmu_checker (
     .ptw_resp_valid  (ptw.resp_valid),
     .ptw_resp_id     (ptw.resp_id),
     .sfence_request  (fence.sfence_request),
-    .sfence_done     (fence.sfence_done)
+    .sfence_done     (fence.sfence_done),
+    .walker_idle     (walker_idle),
+    .walker_aborted  ({g_walker[1].u_walker.aborted, g_walker[0].u_walker.aborted}),
+    .walker_vpn      (resp_vpn),
+    .walker_priv     ({g_walker[1].u_walker.priv, g_walker[0].u_walker.priv}),
+    .satp_mode       (csr.satp_mode)
 );

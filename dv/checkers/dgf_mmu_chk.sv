@@ -6,7 +6,9 @@ module dgf_mmu_chk
 
     input logic [1:0] tlb_req_valid,
     input logic [1:0] tlb_req_ready,
+    input logic [1:0] tlb_req_id,
     input logic [1:0] tlb_resp_valid,
+    input logic [1:0] tlb_resp_id,
     input logic       flush_all,
     input logic       flush_vpn_valid,
 
@@ -21,7 +23,14 @@ module dgf_mmu_chk
     input logic                ptw_resp_id,
 
     input logic sfence_request,
-    input logic sfence_done
+    input logic sfence_done,
+
+    // walkers that will answer, and the regime each one walks in
+    input logic  [1:0]            walker_idle,
+    input logic  [1:0]            walker_aborted,
+    input logic  [1:0][VPN_W-1:0] walker_vpn,
+    input priv_e [1:0]            walker_priv,
+    input logic  [3:0]            satp_mode
 );
 
   logic flush;
@@ -60,8 +69,8 @@ module dgf_mmu_chk
     end
   end
 
-  // a tlb gets one answer for each request taken, none once a flush dropped it
-  logic [1:0] tlb_out;
+  // each request id of a tlb gets one answer for each request taken, none once a flush dropped it
+  logic [1:0][1:0] tlb_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,16 +78,19 @@ module dgf_mmu_chk
     end else begin
       for (int t = 0; t < 2; t++) begin
         if (tlb_resp_valid[t]) begin
-          assert (tlb_out[t])
-          else $error("%m: tlb %0d answered with no request out", t);
+          assert (tlb_out[t][tlb_resp_id[t]])
+          else $error("%m: tlb %0d answered id %0d with no request out", t, tlb_resp_id[t]);
         end
-        if (flush || tlb_resp_valid[t]) begin
-          tlb_out[t] <= 1'b0;
+        if (flush) begin
+          tlb_out[t] <= '0;
+        end else if (tlb_resp_valid[t]) begin
+          tlb_out[t][tlb_resp_id[t]] <= 1'b0;
         end
         if (tlb_req_valid[t] && tlb_req_ready[t]) begin
-          assert (!tlb_out[t] || tlb_resp_valid[t])
-          else $error("%m: tlb %0d had a second request taken", t);
-          tlb_out[t] <= 1'b1;
+          assert (!tlb_out[t][tlb_req_id[t]] ||
+                  (tlb_resp_valid[t] && (tlb_resp_id[t] == tlb_req_id[t])))
+          else $error("%m: tlb %0d had a second request with id %0d taken", t, tlb_req_id[t]);
+          tlb_out[t][tlb_req_id[t]] <= 1'b1;
         end
       end
     end
@@ -90,6 +102,42 @@ module dgf_mmu_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) !(flush_all && flush_vpn_valid))
   else $error("%m: both flush kinds at once");
+
+  // No page is walked by both walkers at once. A walker reads as busy in a flush cycle and while
+  // an aborted read drains, and neither case counts.
+  logic [1:0] walker_busy;
+  logic [1:0] walker_machine;
+
+  assign walker_busy = ~walker_idle & ~walker_aborted & {2{!flush}};
+
+  logic [1:0] walker_identity;
+
+  for (genvar w = 0; w < 2; w++) begin : g_regime
+    assign walker_machine[w]  = walker_priv[w] == PRIV_M;
+    assign walker_identity[w] = walker_machine[w] || !(satp_mode inside {4'd8, 4'd9});
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || flush) !(&walker_busy &&
+      walker_vpn[0] == walker_vpn[1] && walker_machine[0] == walker_machine[1] &&
+      walker_identity[0] == walker_identity[1]))
+  else $error("%m: both walkers walk page %h", walker_vpn[0]);
+
+  // With both walkers idle the requests out are answered or walked within a few cycles, since
+  // a probe and a walker start take only a few. The count restarts at every answer, so a stream
+  // of L2 TLB hits does not add up.
+  localparam int unsigned IdleLimit = 16;
+  int unsigned idle_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle) || (|tlb_resp_valid)) begin
+      idle_cycles <= 0;
+    end else begin
+      idle_cycles <= idle_cycles + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) idle_cycles < IdleLimit)
+  else $error("%m: a request waits with both walkers idle");
 
   // sfence: done follows the request and a flush
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

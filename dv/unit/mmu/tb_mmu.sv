@@ -54,6 +54,17 @@ module tb_mmu #(
   int unsigned updates = 0;
   int unsigned dropped = 0;
   int unsigned sfences = 0;
+  int unsigned l2_misses = 0;
+  int unsigned walks = 0;
+  int unsigned cached_walks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      l2_misses += events.l2tlb_miss;
+      walks += events.walk;
+      cached_walks += events.walk_cache_hit;
+    end
+  end
 
   task automatic fail(string what);
     errors++;
@@ -456,7 +467,8 @@ module tb_mmu #(
         answer.id = ptw.req_id;
         answer.error = ((pa >> 12) == error_page);
         answer.data = read_word(pa);
-        answer.delay = $urandom_range(6, 1);
+        // a few slow reads keep walks in flight across sfences and csr writes
+        answer.delay = ($urandom_range(99) < 3) ? $urandom_range(300, 100) : $urandom_range(6, 1);
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
@@ -509,8 +521,11 @@ module tb_mmu #(
   int unsigned outstanding = 0;
   int unsigned issued = 0;
 
-  task automatic requester(int side);
-    string name = side ? "itlb" : "dtlb";
+  // the two dtlb requesters, one per request id, share its request channel
+  semaphore dtlb_channel = new(1);
+
+  task automatic requester(int side, int id);
+    string name = side ? "itlb" : $sformatf("dtlb id %0d", id);
     forever begin
       logic [VPN_W-1:0] vpn;
       access_e access;
@@ -530,6 +545,7 @@ module tb_mmu #(
       access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
       dirty = (access == ACCESS_STORE) && ($urandom_range(99) < 30);
       priv = mode_priv;
+      if (!side) dtlb_channel.get(1);
       if (side) begin
         itlb.req_valid = 1'b1;
         itlb.req_vpn = vpn;
@@ -538,6 +554,7 @@ module tb_mmu #(
         itlb.req_priv = priv;
       end else begin
         dtlb.req_valid = 1'b1;
+        dtlb.req_id = 1'(id);
         dtlb.req_vpn = vpn;
         dtlb.req_access = access;
         dtlb.req_dirty = dirty;
@@ -551,14 +568,18 @@ module tb_mmu #(
       @(posedge clk);
       want = reference(vpn, access, dirty, priv);
       @(negedge clk);
-      if (side) itlb.req_valid = 1'b0;
-      else dtlb.req_valid = 1'b0;
+      if (side) begin
+        itlb.req_valid = 1'b0;
+      end else begin
+        dtlb.req_valid = 1'b0;
+        dtlb_channel.put(1);
+      end
       answered = 0;
       gone = 0;
       while (!answered && !gone) begin
         if (itlb.flush_all || itlb.flush_vpn_valid) begin
           gone = 1;
-        end else if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+        end else if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
           answered = 1;
           if (unchecked || config_seen != config_changes) begin
             dropped++;
@@ -578,7 +599,7 @@ module tb_mmu #(
         dropped++;
         // nothing may answer a request that a flush dropped
         repeat (30) begin
-          if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+          if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
             fail($sformatf("%s answered after a flush", name));
           end
           @(negedge clk);
@@ -699,6 +720,8 @@ module tb_mmu #(
     rst_n = 1'b0;
     flushing = 0;
     itlb.req_valid = 0;
+    itlb.req_id = 0;
+    dtlb.req_id = 0;
     dtlb.req_valid = 0;
     itlb.req_vpn = '0;
     dtlb.req_vpn = '0;
@@ -724,8 +747,9 @@ module tb_mmu #(
     @(posedge clk);
 
     fork
-      requester(0);
-      requester(1);
+      requester(0, 0);
+      requester(0, 1);
+      requester(1, 0);
       begin
         while (issued < REQUESTS) begin
           repeat ($urandom_range(400, 50)) @(posedge clk);
@@ -739,8 +763,11 @@ module tb_mmu #(
     $display(
         "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates, %0d dropped by %0d sfences and csr writes",
         checked, fills, superpages, splits, page_faults, access_faults, updates, dropped, sfences);
+    $display("tb_mmu: events: %0d l2 tlb misses, %0d walks, %0d from the page-walk cache",
+             l2_misses, walks, cached_walks);
     if (fills < REQUESTS / 10 || page_faults < 50 || access_faults < 20 || updates < 20 ||
-        superpages < 20 || splits < 5 || dropped == 0) begin
+        superpages < 20 || splits < 5 || dropped == 0 || walks == 0 || cached_walks == 0 ||
+        l2_misses == 0 || walks >= checked || cached_walks > walks) begin
       fail("coverage too thin");
     end
     if (errors == 0) $display("PASS tb_mmu");
