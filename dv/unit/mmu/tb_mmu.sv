@@ -1,5 +1,5 @@
 module tb_mmu #(
-    parameter int unsigned REQUESTS = 4000
+    parameter int unsigned REQUESTS = 8000
 );
   import dgf_pkg::*;
 
@@ -54,13 +54,21 @@ module tb_mmu #(
   int unsigned updates = 0;
   int unsigned dropped = 0;
   int unsigned sfences = 0;
+  int unsigned busy_fences = 0;
+  int unsigned pte_changes = 0;
+  int unsigned bus_errors = 0;
+  int unsigned resets = 0;
+  int unsigned busy_resets = 0;
+  int unsigned shared_misses = 0;
+  int unsigned duplicate_walks = 0;
+  bit duplicates_fail;
 
   task automatic fail(string what);
     errors++;
     $error("%0t: %s", $time, what);
   endtask
 
-  // ---------------------------------------------------------------- memory
+  // memory
   longint unsigned memory[longint unsigned];
   int table_level[longint unsigned];
   longint unsigned next_table = 64'h8800_0000 >> 12;
@@ -82,10 +90,18 @@ module tb_mmu #(
     return ppn;
   endfunction
 
+  // a read of a table in one of these pages is answered with a bus error
+  bit error_table[longint unsigned];
+
   function automatic longint unsigned new_table(int level);
     longint unsigned page = next_table++;
     table_level[page] = level;
+    if ($urandom_range(99) < 4) error_table[page] = 1;
     return page;
+  endfunction
+
+  function automatic logic bus_error(longint unsigned pa);
+    return (pa >> 12) == error_page || error_table.exists(pa >> 12);
   endfunction
 
   // page tables grow on first read of each entry
@@ -127,7 +143,7 @@ module tb_mmu #(
     return memory[key];
   endfunction
 
-  // ---------------------------------------------------------------- context
+  // context
   priv_e mode_priv;
   logic [3:0] satp_mode;
   longint unsigned satp_ppn;
@@ -216,7 +232,7 @@ module tb_mmu #(
     return 1'b1;
   endfunction
 
-  // ---------------------------------------------------------------- reference walk
+  // reference walk
   typedef struct {
     logic page_fault;
     logic access_fault;
@@ -228,6 +244,9 @@ module tb_mmu #(
     longint unsigned pte_address;
     int level;
     longint unsigned set_bits;
+    // the last pte the walk reads, where the walk ends
+    logic read_any;
+    longint unsigned last_read;
   } expect_t;
 
   function automatic expect_t reference(logic [VPN_W-1:0] vpn, access_e access, logic dirty,
@@ -264,6 +283,12 @@ module tb_mmu #(
       end
       table_rights = pmp_page(pte_address >> 12, 1'b0);
       if (!table_rights[0]) begin
+        result.access_fault = 1'b1;
+        return result;
+      end
+      result.read_any  = 1'b1;
+      result.last_read = pte_address;
+      if (bus_error(pte_address)) begin
         result.access_fault = 1'b1;
         return result;
       end
@@ -320,7 +345,7 @@ module tb_mmu #(
     return result;
   endfunction
 
-  // ---------------------------------------------------------------- checks of one answer
+  // checks of one answer
   function automatic longint unsigned entry_page(tlb_entry_t entry, logic [VPN_W-1:0] vpn);
     longint unsigned low_mask = (64'd1 << (9 * entry.level)) - 1;
     return (64'(entry.ppn) & ~low_mask) | (64'(vpn) & low_mask);
@@ -419,7 +444,7 @@ module tb_mmu #(
     end
   endtask
 
-  // ---------------------------------------------------------------- page-table port
+  // page-table port
   typedef struct {
     logic id;
     longint unsigned data;
@@ -454,9 +479,10 @@ module tb_mmu #(
       if (ptw.req_valid && ptw.req_ready) begin
         pa = 64'(ptw.req_paddr) << 3;
         answer.id = ptw.req_id;
-        answer.error = ((pa >> 12) == error_page);
-        answer.data = read_word(pa);
-        answer.delay = $urandom_range(6, 1);
+        answer.error = bus_error(pa);
+        if (answer.error) bus_errors++;
+        answer.data  = read_word(pa);
+        answer.delay = ($urandom_range(99) < 15) ? $urandom_range(40, 10) : $urandom_range(6, 1);
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
@@ -480,15 +506,36 @@ module tb_mmu #(
     ptw_gate <= ($urandom_range(99) < ptw_ready_percent);
   end
 
-  // ---------------------------------------------------------------- requesters
+  // walkers with a pte read out
+  logic [1:0] walker_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walker_busy <= '0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        if (ptw.req_valid && ptw.req_ready && ptw.req_id == 1'(w)) walker_busy[w] <= 1'b1;
+        else if (ptw.resp_valid && ptw.resp_id == 1'(w)) walker_busy[w] <= 1'b0;
+      end
+    end
+  end
+
+  // requesters
   logic [VPN_W-1:0] pool[$];
+  logic [VPN_W-1:0] last_pick;
   logic flushing;
   int unsigned config_changes = 0;
 
   function automatic logic [VPN_W-1:0] pick_vpn();
     logic [VPN_W-1:0] vpn;
     int pick = $urandom_range(99);
-    if (pool.size() > 8 && pick < 60) return pool[$urandom_range(pool.size()-1)];
+    if (pick < 15) return last_pick;
+    pick = $urandom_range(99);
+    if (pool.size() > 8 && pick < 60) begin
+      vpn = pool[$urandom_range(pool.size()-1)];
+      last_pick = vpn;
+      return vpn;
+    end
     if (pick < 75 && pool.size() > 0) begin
       vpn = pool[$urandom_range(pool.size()-1)];
       vpn[8:0] = 9'($urandom);
@@ -503,87 +550,151 @@ module tb_mmu #(
     end
     if (pool.size() < 64) pool.push_back(vpn);
     else pool[$urandom_range(63)] = vpn;
+    last_pick = vpn;
     return vpn;
   endfunction
 
   int unsigned outstanding = 0;
   int unsigned issued = 0;
 
-  task automatic requester(int side);
-    string name = side ? "itlb" : "dtlb";
-    forever begin
-      logic [VPN_W-1:0] vpn;
-      access_e access;
-      logic dirty;
-      priv_e priv;
-      logic unchecked;
-      int unsigned config_seen;
-      expect_t want;
-      bit answered;
-      bit gone;
-      @(negedge clk);
-      repeat ($urandom_range(3)) @(negedge clk);
-      while (flushing) @(negedge clk);
-      if (issued >= REQUESTS) break;
-      issued++;
-      vpn = pick_vpn();
-      access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
-      dirty = (access == ACCESS_STORE) && ($urandom_range(99) < 30);
-      priv = mode_priv;
-      if (side) begin
-        itlb.req_valid = 1'b1;
-        itlb.req_vpn = vpn;
-        itlb.req_access = access;
-        itlb.req_dirty = dirty;
-        itlb.req_priv = priv;
-      end else begin
-        dtlb.req_valid = 1'b1;
-        dtlb.req_vpn = vpn;
-        dtlb.req_access = access;
-        dtlb.req_dirty = dirty;
-        dtlb.req_priv = priv;
+  // a request out on each side, for the duplicate-walk check
+  typedef struct {
+    logic out;
+    logic [VPN_W-1:0] vpn;
+    logic dirty;
+    logic walks;
+    longint unsigned last_read;
+    int unsigned config_seen;
+    int unsigned reset_seen;
+    logic [1:0] leaf_readers;
+  } side_t;
+
+  side_t sides[2];
+
+  always @(posedge clk) begin
+    logic [1:0] answering;
+    if (rst_n && ptw.req_valid && ptw.req_ready && !ptw.req_update) begin
+      for (int t = 0; t < 2; t++) begin
+        if (sides[t].out && sides[t].walks && (64'(ptw.req_paddr) << 3) == sides[t].last_read) begin
+          sides[t].leaf_readers[ptw.req_id] = 1'b1;
+        end
       end
-      #1;
-      while (!(side ? itlb.req_ready : dtlb.req_ready)) @(negedge clk);
-      // a request taken around a csr write may be answered from either setting
-      unchecked   = flushing;
-      config_seen = config_changes;
-      @(posedge clk);
-      want = reference(vpn, access, dirty, priv);
-      @(negedge clk);
+    end
+    answering = {itlb.resp_valid, dtlb.resp_valid};
+    if (rst_n && answering != '0 && sides[0].out && sides[1].out && sides[0].walks &&
+        sides[0].vpn == sides[1].vpn && !sides[0].dirty && !sides[1].dirty &&
+        sides[0].config_seen == config_changes && sides[1].config_seen == config_changes &&
+        sides[0].reset_seen == resets && sides[1].reset_seen == resets) begin
+      shared_misses++;
+      if ((sides[0].leaf_readers | sides[1].leaf_readers) == 2'b11) begin
+        duplicate_walks++;
+        if (duplicates_fail) begin
+          fail($sformatf("vpn %h walked by both walkers at once", sides[0].vpn));
+        end
+      end
+    end
+  end
+
+  task automatic request(int side, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                         logic always_check = 1'b0);
+    string name = side ? "itlb" : "dtlb";
+    priv_e priv = mode_priv;
+    logic unchecked;
+    int unsigned config_seen;
+    int unsigned reset_seen;
+    expect_t want;
+    bit answered;
+    bit gone;
+    reset_seen = resets;
+    if (side) begin
+      itlb.req_valid = 1'b1;
+      itlb.req_vpn = vpn;
+      itlb.req_access = access;
+      itlb.req_dirty = dirty;
+      itlb.req_priv = priv;
+    end else begin
+      dtlb.req_valid = 1'b1;
+      dtlb.req_vpn = vpn;
+      dtlb.req_access = access;
+      dtlb.req_dirty = dirty;
+      dtlb.req_priv = priv;
+    end
+    #1;
+    while (!(side ? itlb.req_ready : dtlb.req_ready) && rst_n) @(negedge clk);
+    if (!rst_n || reset_seen != resets) begin
       if (side) itlb.req_valid = 1'b0;
       else dtlb.req_valid = 1'b0;
-      answered = 0;
-      gone = 0;
-      while (!answered && !gone) begin
-        if (itlb.flush_all || itlb.flush_vpn_valid) begin
-          gone = 1;
-        end else if (side ? itlb.resp_valid : dtlb.resp_valid) begin
-          answered = 1;
-          if (unchecked || config_seen != config_changes) begin
-            dropped++;
-          end else if (side) begin
-            check_answer(name, vpn, access, dirty, priv, want, itlb.resp_entry,
-                         itlb.resp_page_fault, itlb.resp_access_fault);
-            if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
-          end else begin
-            check_answer(name, vpn, access, dirty, priv, want, dtlb.resp_entry,
-                         dtlb.resp_page_fault, dtlb.resp_access_fault);
-            if (dtlb.resp_vpn !== vpn) fail("dtlb response names another vpn");
-          end
+      return;
+    end
+
+    // a request taken around a csr write may be answered from either setting
+    unchecked   = flushing && !always_check;
+    config_seen = config_changes;
+    @(posedge clk);
+    want = reference(vpn, access, dirty, priv);
+    sides[side] = '{
+        out: 1'b1,
+        vpn: vpn,
+        dirty: dirty,
+        walks: want.read_any,
+        last_read: want.last_read,
+        config_seen: config_seen,
+        reset_seen: reset_seen,
+        leaf_readers: '0
+    };
+    @(negedge clk);
+    if (side) itlb.req_valid = 1'b0;
+    else dtlb.req_valid = 1'b0;
+    answered = 0;
+    gone = 0;
+    while (!answered && !gone) begin
+      if (reset_seen != resets) begin
+        sides[side].out = 1'b0;
+        return;
+      end
+      if (itlb.flush_all || itlb.flush_vpn_valid) begin
+        gone = 1;
+      end else if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+        answered = 1;
+        if (unchecked || config_seen != config_changes) begin
+          dropped++;
+        end else if (side) begin
+          check_answer(name, vpn, access, dirty, priv, want, itlb.resp_entry, itlb.resp_page_fault,
+                       itlb.resp_access_fault);
+          if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
+        end else begin
+          check_answer(name, vpn, access, dirty, priv, want, dtlb.resp_entry, dtlb.resp_page_fault,
+                       dtlb.resp_access_fault);
+          if (dtlb.resp_vpn !== vpn) fail("dtlb response names another vpn");
+        end
+      end
+      @(negedge clk);
+    end
+    sides[side].out = 1'b0;
+
+    // nothing may answer a request that a flush dropped
+    if (gone) begin
+      dropped++;
+      repeat (30) begin
+        if (reset_seen != resets) break;
+        if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+          fail($sformatf("%s answered after a flush", name));
         end
         @(negedge clk);
       end
-      if (gone) begin
-        dropped++;
-        // nothing may answer a request that a flush dropped
-        repeat (30) begin
-          if (side ? itlb.resp_valid : dtlb.resp_valid) begin
-            fail($sformatf("%s answered after a flush", name));
-          end
-          @(negedge clk);
-        end
-      end
+    end
+  endtask
+
+  task automatic requester(int side);
+    forever begin
+      access_e access;
+      @(negedge clk);
+      repeat ($urandom_range(3)) @(negedge clk);
+      while (flushing || !rst_n) @(negedge clk);
+      if (issued >= REQUESTS) break;
+      issued++;
+      access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
+      request(side, pick_vpn(), access, (access == ACCESS_STORE) && ($urandom_range(99) < 30));
     end
   endtask
 
@@ -592,6 +703,25 @@ module tb_mmu #(
         (itlb.resp_valid || dtlb.resp_valid)) begin
       fail("response in a flush cycle");
     end
+  end
+
+  // no request is taken at an edge in reset, and nothing is sent once the
+  // first reset edge has passed
+  logic rst_n_last;
+
+  always @(posedge clk) begin
+    if (!rst_n && (itlb.req_ready || dtlb.req_ready)) begin
+      fail("the mmu takes a request in reset");
+    end
+    if (!rst_n && !rst_n_last && (itlb.resp_valid || dtlb.resp_valid || ptw.req_valid)) begin
+      fail($sformatf(
+           "the mmu sends in reset: answers %b%b, pte read %b",
+           itlb.resp_valid,
+           dtlb.resp_valid,
+           ptw.req_valid
+           ));
+    end
+    rst_n_last <= rst_n;
   end
 
   task automatic reconfigure();
@@ -643,14 +773,15 @@ module tb_mmu #(
   endtask
 
   // sfence: request held until done, which must follow the flush of both tlbs
-  task automatic sfence();
+  task automatic sfence(logic by_address, logic [VPN_W-1:0] vpn);
     int   cycles = 0;
     logic saw_flush = 0;
     sfences++;
     @(negedge clk);
+    if (walker_busy == 2'b11) busy_fences++;
     fence.sfence_request = 1'b1;
-    fence.sfence_vaddr_valid = $urandom_range(1);
-    fence.sfence_vaddr = VADDR_W'({$urandom, $urandom});
+    fence.sfence_vaddr_valid = by_address;
+    fence.sfence_vaddr = {vpn, 12'($urandom)};
     fence.sfence_asid_valid = $urandom_range(1);
     fence.sfence_asid = 16'($urandom);
     do begin
@@ -680,6 +811,11 @@ module tb_mmu #(
     @(negedge clk);
   endtask
 
+  // wait up to a limit for both walkers to have a pte read out
+  task automatic wait_both_busy(int limit);
+    for (int i = 0; i < limit && walker_busy != 2'b11; i++) @(negedge clk);
+  endtask
+
   // the csr file changes its outputs, then pulses tlb_flush the next cycle
   task automatic csr_write();
     @(negedge clk);
@@ -695,9 +831,81 @@ module tb_mmu #(
     flushing = 0;
   endtask
 
+  // rewrite one pte on the walk of a recent page; returns whether it was a leaf
+  function automatic logic change_pte(logic [VPN_W-1:0] vpn);
+    expect_t walk = reference(vpn, ACCESS_LOAD, 1'b0, PRIV_S);
+    longint unsigned address;
+    longint unsigned pte;
+    int level;
+    if (!walk.read_any || bus_error(walk.last_read)) return 1'b1;
+    address = walk.last_read;
+    pte = read_word(address);
+    level = table_level.exists(address >> 12) ? table_level[address>>12] : 0;
+    if ((pte & PteV) && !(pte & (PteR | PteX)) && level > 0) begin
+      // a pointer: move it to a new table, or drop it
+      if ($urandom_range(1)) pte = PteV | (64'(new_table(level - 1)) << 10);
+      else pte &= ~PteV;
+      memory[address>>3] = pte;
+      return 1'b0;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: pte ^= PteV;
+      1: pte ^= PteW | PteR;
+      2: pte = (pte & 64'h3ff) | (random_leaf_ppn(level) << 10);
+      default: pte ^= PteU | PteX;
+    endcase
+    memory[address>>3] = pte;
+    return 1'b1;
+  endfunction
+
+  // a changed pte, then the sfence that makes it visible
+  task automatic pte_change();
+    logic [VPN_W-1:0] vpn;
+    logic leaf;
+    if (pool.size() == 0) return;
+    vpn = pool[$urandom_range(pool.size()-1)];
+    @(negedge clk);
+    flushing = 1;
+    leaf = change_pte(vpn);
+    pte_changes++;
+    config_changes++;
+    if ($urandom_range(1)) wait_both_busy(50);
+    sfence(leaf && $urandom_range(1), vpn);
+    flushing = 0;
+  endtask
+
+  // reset in mid-walk, with a changed pte that no tlb may remember, then a
+  // request in the first cycle after reset
+  task automatic reset_mid_walk();
+    logic [VPN_W-1:0] vpn;
+    wait_both_busy(200);
+    @(negedge clk);
+    if (walker_busy != '0) busy_resets++;
+    resets++;
+    flushing = 1;
+    rst_n = 1'b0;
+    itlb.req_valid = 1'b0;
+    dtlb.req_valid = 1'b0;
+    vpn = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+    void'(change_pte(vpn));
+    pte_changes++;
+    config_changes++;
+    repeat ($urandom_range(6, 2)) @(negedge clk);
+    rst_n = 1'b1;
+    if ($urandom_range(1)) request(1, vpn, ACCESS_FETCH, 1'b0, 1'b1);
+    else request(0, vpn, ACCESS_LOAD, 1'b0, 1'b1);
+    flushing = 0;
+  endtask
+
   initial begin
+    duplicates_fail = $test$plusargs("duplicate_walks_fail");
     rst_n = 1'b0;
     flushing = 0;
+    last_pick = '0;
+    sides[0].out = 1'b0;
+    sides[1].out = 1'b0;
     itlb.req_valid = 0;
     dtlb.req_valid = 0;
     itlb.req_vpn = '0;
@@ -728,19 +936,39 @@ module tb_mmu #(
       requester(1);
       begin
         while (issued < REQUESTS) begin
-          repeat ($urandom_range(400, 50)) @(posedge clk);
-          if ($urandom_range(2) == 0) sfence();
-          else csr_write();
+          int pick;
+          logic [VPN_W-1:0] vpn;
+          repeat ($urandom_range(300, 30)) @(posedge clk);
+          pick = $urandom_range(99);
+          vpn  = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+          if (pick < 15) begin
+            sfence($urandom_range(1), vpn);
+          end else if (pick < 30) begin
+            wait_both_busy(100);
+            sfence($urandom_range(1), vpn);
+          end else if (pick < 50) begin
+            pte_change();
+          end else if (pick < 60) begin
+            reset_mid_walk();
+          end else begin
+            csr_write();
+          end
         end
       end
     join
     repeat (50) @(posedge clk);
 
     $display(
-        "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates, %0d dropped by %0d sfences and csr writes",
-        checked, fills, superpages, splits, page_faults, access_faults, updates, dropped, sfences);
+        "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates",
+        checked, fills, superpages, splits, page_faults, access_faults, updates);
+    $display(
+        "tb_mmu: %0d dropped by %0d sfences (%0d with both walkers busy) and csr writes, %0d pte changes, %0d bus errors, %0d resets (%0d in a walk)",
+        dropped, sfences, busy_fences, pte_changes, bus_errors, resets, busy_resets);
+    $display("tb_mmu: %0d misses to one page from both sides, %0d walked twice", shared_misses,
+             duplicate_walks);
     if (fills < REQUESTS / 10 || page_faults < 50 || access_faults < 20 || updates < 20 ||
-        superpages < 20 || splits < 5 || dropped == 0) begin
+        superpages < 20 || splits < 5 || dropped == 0 || busy_fences == 0 || pte_changes < 5 ||
+        bus_errors == 0 || busy_resets == 0 || shared_misses < 10) begin
       fail("coverage too thin");
     end
     if (errors == 0) $display("PASS tb_mmu");

@@ -1,0 +1,9 @@
+MMU_TB := dv/unit/mmu/tb.f
+
+$(eval $(call sim_test,mmu,$(MMU_TB),tb_mmu,1))
+$(eval $(call sim_test,mmu_seed2,$(MMU_TB),tb_mmu,2))
+$(eval $(call sim_test,mmu_seed3,$(MMU_TB),tb_mmu,3))
+$(eval $(call sim_test,mmu_random_start,$(MMU_TB),tb_mmu,4,$(call sim_random_start,4,dgf_mmu)))
+
+# a second miss to a page being walked must wait for that walk
+$(eval $(call sim_test,mmu_duplicate_walks,$(MMU_TB),tb_mmu,5,+duplicate_walks_fail))
