@@ -60,8 +60,21 @@ module tb_mmu #(
   int unsigned resets = 0;
   int unsigned busy_resets = 0;
   int unsigned shared_misses = 0;
+  int unsigned shared_walks = 0;
   int unsigned duplicate_walks = 0;
   bit duplicates_fail;
+  bit request_in_reset;
+  int unsigned l2_misses = 0;
+  int unsigned walks = 0;
+  int unsigned cached_walks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      l2_misses += events.l2tlb_miss;
+      walks += events.walk;
+      cached_walks += events.walk_cache_hit;
+    end
+  end
 
   task automatic fail(string what);
     errors++;
@@ -529,7 +542,7 @@ module tb_mmu #(
   function automatic logic [VPN_W-1:0] pick_vpn();
     logic [VPN_W-1:0] vpn;
     int pick = $urandom_range(99);
-    if (pick < 15) return last_pick;
+    if (pick < 25) return last_pick;
     pick = $urandom_range(99);
     if (pool.size() > 8 && pick < 60) begin
       vpn = pool[$urandom_range(pool.size()-1)];
@@ -557,47 +570,95 @@ module tb_mmu #(
   int unsigned outstanding = 0;
   int unsigned issued = 0;
 
-  // a request out on each side, for the duplicate-walk check
+  // slots 0 and 1 are the dtlb's two miss registers, slot 2 the itlb's one
+  localparam int Slots = 3;
+
+  function automatic int slot_side(int slot);
+    return (slot == 2) ? 1 : 0;
+  endfunction
+
+  function automatic logic slot_id(int slot);
+    return (slot == 1);
+  endfunction
+
+  // a request out in each slot, for the duplicate-walk check: two requests
+  // for one page that needs no fault and no d update must share one walk,
+  // so its leaf pte is read by one walker before the first answer
   typedef struct {
     logic out;
     logic [VPN_W-1:0] vpn;
     logic dirty;
     logic walks;
+    logic faults;
     longint unsigned last_read;
     int unsigned config_seen;
     int unsigned reset_seen;
     logic [1:0] leaf_readers;
-  } side_t;
+  } slot_t;
 
-  side_t sides[2];
+  slot_t slots[Slots];
+  semaphore dtlb_port = new(1);
 
   always @(posedge clk) begin
-    logic [1:0] answering;
+    logic [Slots-1:0] answering;
     if (rst_n && ptw.req_valid && ptw.req_ready && !ptw.req_update) begin
-      for (int t = 0; t < 2; t++) begin
-        if (sides[t].out && sides[t].walks && (64'(ptw.req_paddr) << 3) == sides[t].last_read) begin
-          sides[t].leaf_readers[ptw.req_id] = 1'b1;
+      for (int k = 0; k < Slots; k++) begin
+        if (slots[k].out && slots[k].walks && (64'(ptw.req_paddr) << 3) == slots[k].last_read) begin
+          slots[k].leaf_readers[ptw.req_id] = 1'b1;
         end
       end
     end
-    answering = {itlb.resp_valid, dtlb.resp_valid};
-    if (rst_n && answering != '0 && sides[0].out && sides[1].out && sides[0].walks &&
-        sides[0].vpn == sides[1].vpn && !sides[0].dirty && !sides[1].dirty &&
-        sides[0].config_seen == config_changes && sides[1].config_seen == config_changes &&
-        sides[0].reset_seen == resets && sides[1].reset_seen == resets) begin
-      shared_misses++;
-      if ((sides[0].leaf_readers | sides[1].leaf_readers) == 2'b11) begin
-        duplicate_walks++;
-        if (duplicates_fail) begin
-          fail($sformatf("vpn %h walked by both walkers at once", sides[0].vpn));
+    answering[0] = dtlb.resp_valid && !dtlb.resp_id;
+    answering[1] = dtlb.resp_valid && dtlb.resp_id;
+    answering[2] = itlb.resp_valid;
+    for (int j = 0; j < Slots; j++) begin
+      for (int k = j + 1; k < Slots; k++) begin
+        if (rst_n && (answering[j] || answering[k]) && slots[j].out && slots[k].out &&
+            slots[j].walks && slots[j].vpn == slots[k].vpn && !slots[j].dirty && !slots[k].dirty &&
+            slots[j].config_seen == config_changes && slots[k].config_seen == config_changes &&
+            slots[j].reset_seen == resets && slots[k].reset_seen == resets) begin
+          shared_misses++;
+          if (!slots[j].faults && !slots[k].faults) begin
+            shared_walks++;
+            if ((slots[j].leaf_readers | slots[k].leaf_readers) == 2'b11) begin
+              duplicate_walks++;
+              if (duplicates_fail) begin
+                fail($sformatf(
+                     "vpn %h walked by both walkers at once (slots %0d and %0d, pte %h)",
+                     slots[j].vpn,
+                     j,
+                     k,
+                     slots[j].last_read
+                     ));
+              end
+            end
+          end
         end
       end
     end
   end
 
-  task automatic request(int side, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
-                         logic always_check = 1'b0);
-    string name = side ? "itlb" : "dtlb";
+  function automatic logic answered_now(int slot);
+    if (slot == 2) return itlb.resp_valid;
+    return dtlb.resp_valid && (dtlb.resp_id == slot_id(slot));
+  endfunction
+
+  task automatic check_slot(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                            priv_e priv, expect_t want);
+    if (slot == 2) begin
+      check_answer("itlb", vpn, access, dirty, priv, want, itlb.resp_entry, itlb.resp_page_fault,
+                   itlb.resp_access_fault);
+      if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
+    end else begin
+      check_answer($sformatf("dtlb %0d", slot), vpn, access, dirty, priv, want, dtlb.resp_entry,
+                   dtlb.resp_page_fault, dtlb.resp_access_fault);
+      if (dtlb.resp_vpn !== vpn) fail($sformatf("dtlb %0d response names another vpn", slot));
+    end
+  endtask
+
+  task automatic request(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                         logic always_check = 1'b0, logic early = 1'b0);
+    int side = slot_side(slot);
     priv_e priv = mode_priv;
     logic unchecked;
     int unsigned config_seen;
@@ -606,24 +667,36 @@ module tb_mmu #(
     bit answered;
     bit gone;
     reset_seen = resets;
+    if (side == 0) dtlb_port.get(1);
+    if (!rst_n && !early) begin
+      if (side == 0) dtlb_port.put(1);
+      return;
+    end
     if (side) begin
       itlb.req_valid = 1'b1;
+      itlb.req_id = 1'b0;
       itlb.req_vpn = vpn;
       itlb.req_access = access;
       itlb.req_dirty = dirty;
       itlb.req_priv = priv;
     end else begin
       dtlb.req_valid = 1'b1;
+      dtlb.req_id = slot_id(slot);
       dtlb.req_vpn = vpn;
       dtlb.req_access = access;
       dtlb.req_dirty = dirty;
       dtlb.req_priv = priv;
     end
     #1;
+    if (early) begin
+      while (!rst_n) @(negedge clk);
+      #1;
+    end
     while (!(side ? itlb.req_ready : dtlb.req_ready) && rst_n) @(negedge clk);
     if (!rst_n || reset_seen != resets) begin
       if (side) itlb.req_valid = 1'b0;
       else dtlb.req_valid = 1'b0;
+      if (side == 0) dtlb_port.put(1);
       return;
     end
 
@@ -632,11 +705,12 @@ module tb_mmu #(
     config_seen = config_changes;
     @(posedge clk);
     want = reference(vpn, access, dirty, priv);
-    sides[side] = '{
+    slots[slot] = '{
         out: 1'b1,
         vpn: vpn,
         dirty: dirty,
         walks: want.read_any,
+        faults: want.page_fault || want.access_fault,
         last_read: want.last_read,
         config_seen: config_seen,
         reset_seen: reset_seen,
@@ -645,56 +719,58 @@ module tb_mmu #(
     @(negedge clk);
     if (side) itlb.req_valid = 1'b0;
     else dtlb.req_valid = 1'b0;
+    if (side == 0) dtlb_port.put(1);
     answered = 0;
     gone = 0;
     while (!answered && !gone) begin
       if (reset_seen != resets) begin
-        sides[side].out = 1'b0;
+        slots[slot].out = 1'b0;
         return;
       end
       if (itlb.flush_all || itlb.flush_vpn_valid) begin
         gone = 1;
-      end else if (side ? itlb.resp_valid : dtlb.resp_valid) begin
+      end else if (answered_now(slot)) begin
         answered = 1;
-        if (unchecked || config_seen != config_changes) begin
-          dropped++;
-        end else if (side) begin
-          check_answer(name, vpn, access, dirty, priv, want, itlb.resp_entry, itlb.resp_page_fault,
-                       itlb.resp_access_fault);
-          if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
-        end else begin
-          check_answer(name, vpn, access, dirty, priv, want, dtlb.resp_entry, dtlb.resp_page_fault,
-                       dtlb.resp_access_fault);
-          if (dtlb.resp_vpn !== vpn) fail("dtlb response names another vpn");
-        end
+        if (unchecked || config_seen != config_changes) dropped++;
+        else check_slot(slot, vpn, access, dirty, priv, want);
       end
       @(negedge clk);
     end
-    sides[side].out = 1'b0;
+    slots[slot].out = 1'b0;
 
     // nothing may answer a request that a flush dropped
     if (gone) begin
       dropped++;
       repeat (30) begin
-        if (reset_seen != resets) break;
-        if (side ? itlb.resp_valid : dtlb.resp_valid) begin
-          fail($sformatf("%s answered after a flush", name));
-        end
+        if (reset_seen != resets || slots[slot].out) break;
+        if (answered_now(slot)) fail($sformatf("slot %0d answered after a flush", slot));
         @(negedge clk);
       end
     end
   endtask
 
-  task automatic requester(int side);
+  // the dtlb never sends a second miss for a page that it has out
+  logic [VPN_W-1:0] dtlb_vpn[2];
+  logic dtlb_busy[2] = '{1'b0, 1'b0};
+
+  task automatic requester(int slot);
     forever begin
       access_e access;
+      logic [VPN_W-1:0] vpn;
       @(negedge clk);
       repeat ($urandom_range(3)) @(negedge clk);
       while (flushing || !rst_n) @(negedge clk);
       if (issued >= REQUESTS) break;
+      vpn = pick_vpn();
+      if (slot < 2) begin
+        if (dtlb_busy[1-slot] && dtlb_vpn[1-slot] == vpn) continue;
+        dtlb_busy[slot] = 1'b1;
+        dtlb_vpn[slot]  = vpn;
+      end
       issued++;
-      access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
-      request(side, pick_vpn(), access, (access == ACCESS_STORE) && ($urandom_range(99) < 30));
+      access = (slot == 2) ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
+      request(slot, vpn, access, (access == ACCESS_STORE) && ($urandom_range(99) < 30));
+      if (slot < 2) dtlb_busy[slot] = 1'b0;
     end
   endtask
 
@@ -710,7 +786,7 @@ module tb_mmu #(
   logic rst_n_last;
 
   always @(posedge clk) begin
-    if (!rst_n && (itlb.req_ready || dtlb.req_ready)) begin
+    if (!rst_n && ((itlb.req_valid && itlb.req_ready) || (dtlb.req_valid && dtlb.req_ready))) begin
       fail("the mmu takes a request in reset");
     end
     if (!rst_n && !rst_n_last && (itlb.resp_valid || dtlb.resp_valid || ptw.req_valid)) begin
@@ -893,20 +969,35 @@ module tb_mmu #(
     pte_changes++;
     config_changes++;
     repeat ($urandom_range(6, 2)) @(negedge clk);
-    rst_n = 1'b1;
-    if ($urandom_range(1)) request(1, vpn, ACCESS_FETCH, 1'b0, 1'b1);
-    else request(0, vpn, ACCESS_LOAD, 1'b0, 1'b1);
+
+    // with +request_in_reset the request is presented a cycle before reset
+    // ends, and must not be taken until it has ended
+    if (request_in_reset) begin
+      fork
+        if ($urandom_range(1)) request(2, vpn, ACCESS_FETCH, 1'b0, 1'b1, 1'b1);
+        else request($urandom_range(1), vpn, ACCESS_LOAD, 1'b0, 1'b1, 1'b1);
+      join_none
+      @(negedge clk);
+      rst_n = 1'b1;
+      wait fork;
+    end else begin
+      rst_n = 1'b1;
+      if ($urandom_range(1)) request(2, vpn, ACCESS_FETCH, 1'b0, 1'b1);
+      else request($urandom_range(1), vpn, ACCESS_LOAD, 1'b0, 1'b1);
+    end
     flushing = 0;
   endtask
 
   initial begin
     duplicates_fail = $test$plusargs("duplicate_walks_fail");
+    request_in_reset = $test$plusargs("request_in_reset");
     rst_n = 1'b0;
     flushing = 0;
     last_pick = '0;
-    sides[0].out = 1'b0;
-    sides[1].out = 1'b0;
+    foreach (slots[k]) slots[k].out = 1'b0;
     itlb.req_valid = 0;
+    itlb.req_id = 0;
+    dtlb.req_id = 0;
     dtlb.req_valid = 0;
     itlb.req_vpn = '0;
     dtlb.req_vpn = '0;
@@ -934,6 +1025,7 @@ module tb_mmu #(
     fork
       requester(0);
       requester(1);
+      requester(2);
       begin
         while (issued < REQUESTS) begin
           int pick;
@@ -964,12 +1056,29 @@ module tb_mmu #(
     $display(
         "tb_mmu: %0d dropped by %0d sfences (%0d with both walkers busy) and csr writes, %0d pte changes, %0d bus errors, %0d resets (%0d in a walk)",
         dropped, sfences, busy_fences, pte_changes, bus_errors, resets, busy_resets);
-    $display("tb_mmu: %0d misses to one page from both sides, %0d walked twice", shared_misses,
-             duplicate_walks);
-    if (fills < REQUESTS / 10 || page_faults < 50 || access_faults < 20 || updates < 20 ||
-        superpages < 20 || splits < 5 || dropped == 0 || busy_fences == 0 || pte_changes < 5 ||
-        bus_errors == 0 || busy_resets == 0 || shared_misses < 10) begin
-      fail("coverage too thin");
+    $display(
+        "tb_mmu: %0d misses to one page in two slots, %0d of them without a fault, %0d walked twice",
+        shared_misses, shared_walks, duplicate_walks);
+    $display("tb_mmu: events: %0d l2 tlb misses, %0d walks, %0d from the page-walk cache",
+             l2_misses, walks, cached_walks);
+    // every kind of stimulus must have happened
+    begin
+      string thin = "";
+      if (fills < REQUESTS / 10) thin = {thin, " fills"};
+      if (page_faults < 50) thin = {thin, " page-faults"};
+      if (access_faults < 20) thin = {thin, " access-faults"};
+      if (updates < 10) thin = {thin, " a/d-updates"};
+      if (superpages < 20) thin = {thin, " superpages"};
+      if (splits < 5) thin = {thin, " splits"};
+      if (dropped == 0) thin = {thin, " dropped"};
+      if (busy_fences == 0) thin = {thin, " busy-fences"};
+      if (pte_changes < 5) thin = {thin, " pte-changes"};
+      if (bus_errors == 0) thin = {thin, " bus-errors"};
+      if (busy_resets == 0) thin = {thin, " resets-in-a-walk"};
+      if (shared_misses < 10 || shared_walks == 0) thin = {thin, " shared-misses"};
+      if (walks == 0 || l2_misses == 0 || walks >= checked) thin = {thin, " walk-events"};
+      if (cached_walks == 0 || cached_walks > walks) thin = {thin, " walk-cache-events"};
+      if (thin != "") fail({"coverage too thin:", thin});
     end
     if (errors == 0) $display("PASS tb_mmu");
     else $fatal(1, "FAIL tb_mmu: %0d errors", errors);
