@@ -6,7 +6,9 @@ module dgf_mmu_chk
 
     input logic [1:0] tlb_req_valid,
     input logic [1:0] tlb_req_ready,
+    input logic [1:0] tlb_req_id,
     input logic [1:0] tlb_resp_valid,
+    input logic [1:0] tlb_resp_id,
     input logic       flush_all,
     input logic       flush_vpn_valid,
 
@@ -60,25 +62,32 @@ module dgf_mmu_chk
     end
   end
 
-  // a tlb gets one answer for each request taken, none once a flush dropped it
-  logic [1:0] tlb_out;
+  // a tlb gets one answer for each request taken, by its id, and none once
+  // a flush dropped it
+  logic [1:0][1:0] tlb_out;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tlb_out <= '0;
     end else begin
       for (int t = 0; t < 2; t++) begin
-        if (tlb_resp_valid[t]) begin
-          assert (tlb_out[t])
-          else $error("%m: tlb %0d answered with no request out", t);
-        end
-        if (flush || tlb_resp_valid[t]) begin
-          tlb_out[t] <= 1'b0;
-        end
-        if (tlb_req_valid[t] && tlb_req_ready[t]) begin
-          assert (!tlb_out[t] || tlb_resp_valid[t])
-          else $error("%m: tlb %0d had a second request taken", t);
-          tlb_out[t] <= 1'b1;
+        for (int i = 0; i < 2; i++) begin
+          logic answer;
+          logic request;
+          answer  = tlb_resp_valid[t] && tlb_resp_id[t] == 1'(i);
+          request = tlb_req_valid[t] && tlb_req_ready[t] && tlb_req_id[t] == 1'(i);
+          if (answer) begin
+            assert (tlb_out[t][i])
+            else $error("%m: tlb %0d answered id %0d with no request out", t, i);
+          end
+          if (flush || answer) begin
+            tlb_out[t][i] <= 1'b0;
+          end
+          if (request) begin
+            assert (!tlb_out[t][i] || answer)
+            else $error("%m: tlb %0d had a second request with id %0d taken", t, i);
+            tlb_out[t][i] <= 1'b1;
+          end
         end
       end
     end
