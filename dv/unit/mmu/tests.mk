@@ -7,3 +7,6 @@ $(eval $(call sim_test,mmu_random_start,$(MMU_TB),tb_mmu,4,$(call sim_random_sta
 
 # a second miss to a page being walked must wait for that walk
 $(eval $(call sim_test,mmu_duplicate_walks,$(MMU_TB),tb_mmu,5,+duplicate_walks_fail))
+
+# a request held through the last reset cycle must not be taken before reset ends
+$(eval $(call sim_test,mmu_request_in_reset,$(MMU_TB),tb_mmu,6,+request_in_reset))
