@@ -469,7 +469,12 @@ module tb_mmu #(
   int ptw_ready_percent = 70;
   logic ptw_gate;
 
-  assign ptw.req_ready = rst_n && ptw_gate;
+  // in serial phases the port takes one read at a time, as the d-cache does
+  // while a pte read misses
+  logic ptw_serial = 1'b0;
+  logic ptw_one_out = 1'b0;
+
+  assign ptw.req_ready = rst_n && ptw_gate && !ptw_one_out;
 
   logic ptw_resp_valid;
   logic ptw_resp_id;
@@ -494,8 +499,9 @@ module tb_mmu #(
         answer.id = ptw.req_id;
         answer.error = bus_error(pa);
         if (answer.error) bus_errors++;
-        answer.data  = read_word(pa);
-        answer.delay = ($urandom_range(99) < 15) ? $urandom_range(40, 10) : $urandom_range(6, 1);
+        answer.data = read_word(pa);
+        answer.delay = ($urandom_range(99) < (ptw_serial ? 50 : 15)) ? $urandom_range(40, 10) :
+            $urandom_range(6, 1);
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
@@ -517,6 +523,7 @@ module tb_mmu #(
       end
     end
     ptw_gate <= ($urandom_range(99) < ptw_ready_percent);
+    ptw_one_out <= ptw_serial && pending.size() != 0;
   end
 
   // walkers with a pte read out
@@ -656,6 +663,8 @@ module tb_mmu #(
     end
   endtask
 
+  logic slot_dropped[Slots] = '{default: 1'b0};
+
   task automatic request(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
                          logic always_check = 1'b0, logic early = 1'b0);
     int side = slot_side(slot);
@@ -737,11 +746,15 @@ module tb_mmu #(
       @(negedge clk);
     end
     slots[slot].out = 1'b0;
+    slot_dropped[slot] = gone;
 
-    // nothing may answer a request that a flush dropped
+    // nothing may answer a request that a flush dropped, and a new request
+    // may follow it soon, while the aborted walks still wait for their ptes
     if (gone) begin
       dropped++;
-      repeat (30) begin
+      repeat ($urandom_range(
+          30, 1
+      )) begin
         if (reset_seen != resets || slots[slot].out) break;
         if (answered_now(slot)) fail($sformatf("slot %0d answered after a flush", slot));
         @(negedge clk);
@@ -761,7 +774,9 @@ module tb_mmu #(
       repeat ($urandom_range(3)) @(negedge clk);
       while (flushing || !rst_n) @(negedge clk);
       if (issued >= REQUESTS) break;
-      vpn = pick_vpn();
+      // a refetched instruction asks again for the page whose walk was aborted
+      if (slot_dropped[slot] && $urandom_range(99) < 60) vpn = slots[slot].vpn;
+      else vpn = pick_vpn();
       if (slot < 2) begin
         if (dtlb_busy[1-slot] && dtlb_vpn[1-slot] == vpn) continue;
         dtlb_busy[slot] = 1'b1;
@@ -1032,7 +1047,8 @@ module tb_mmu #(
           logic [VPN_W-1:0] vpn;
           repeat ($urandom_range(300, 30)) @(posedge clk);
           pick = $urandom_range(99);
-          vpn  = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+          vpn = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+          ptw_serial = ($urandom_range(99) < 40);
           if (pick < 15) begin
             sfence($urandom_range(1), vpn);
           end else if (pick < 30) begin
