@@ -109,4 +109,33 @@ module dgf_mmu_chk
   assert property (@(posedge clk) disable iff (!rst_n) sfence_done |-> sfence_request)
   else $error("%m: sfence done without a request");
 
+  // sfence.vma while both walkers wait for a pte, taken or not; a test that
+  // depends on it names +expect_busy_sfence
+  int unsigned busy_sfences = 0;
+  logic sfence_request_last;
+  logic [1:0] walker_waiting;
+
+  always_comb begin
+    walker_waiting = ptw_out;
+    if (ptw_req_valid) walker_waiting[ptw_req_id] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    sfence_request_last <= rst_n && sfence_request;
+    if (rst_n && sfence_request && !sfence_request_last && walker_waiting == 2'b11) begin
+      busy_sfences <= busy_sfences + 1;
+    end
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      sfence_request
+  ) && walker_waiting == 2'b11);
+
+  final begin
+    if ($test$plusargs("expect_busy_sfence")) begin
+      $display("%m: %0d sfence.vma with both walkers busy", busy_sfences);
+      if (busy_sfences == 0) $error("%m: no sfence.vma found both walkers busy");
+    end
+  end
+
 endmodule
