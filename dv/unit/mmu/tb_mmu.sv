@@ -608,11 +608,21 @@ module tb_mmu #(
 
   always @(posedge clk) begin
     logic [Slots-1:0] answering;
+    // a read of a superpage leaf that two pages out share is not counted
     if (rst_n && ptw.req_valid && ptw.req_ready && !ptw.req_update) begin
+      longint unsigned address = 64'(ptw.req_paddr) << 3;
+      logic [Slots-1:0] reading = '0;
+      logic shared_leaf = 1'b0;
       for (int k = 0; k < Slots; k++) begin
-        if (slots[k].out && slots[k].walks && (64'(ptw.req_paddr) << 3) == slots[k].last_read) begin
-          slots[k].leaf_readers[ptw.req_id] = 1'b1;
+        reading[k] = slots[k].out && slots[k].walks && slots[k].last_read == address;
+      end
+      for (int j = 0; j < Slots; j++) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (reading[j] && reading[k] && slots[j].vpn != slots[k].vpn) shared_leaf = 1'b1;
         end
+      end
+      for (int k = 0; k < Slots; k++) begin
+        if (reading[k] && !shared_leaf) slots[k].leaf_readers[ptw.req_id] = 1'b1;
       end
     end
     answering[0] = dtlb.resp_valid && !dtlb.resp_id;
