@@ -109,11 +109,12 @@ $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))
 
 # the requirements' performance figures, from the core's own counters and the monitor
 #   make measure    IPC of the integer kernels (warm pass), chase's cycles a load, stream's
-#                   bytes a cycle at 40 cycles of memory latency, and the best-case cycles from a
-#                   mispredicted branch's F1 to correct-path F1
+#                   bytes a cycle at 40 cycles of memory latency, the best-case cycles from a
+#                   mispredicted branch's F1 to correct-path F1, and tlb_pages' L2 TLB hit rate
+#                   and walks per thousand instructions
 MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
-MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
+MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency tlb_pages
 MEASURE_ARGS_stream := +mem_latency=40
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144
@@ -146,3 +147,8 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	  $(MEASURE_DIR)/stream.log
 	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
+	@awk '/^perf 1:/ { i = $$3 } /^perf 2:/ { m = $$3 } /^perf 3:/ { m += $$3 } /^perf 4:/ { l = $$3 } \
+	  /^perf 5:/ { w = $$3 } /^perf 6:/ { c = $$3 } \
+	  END { if (i == "" || c == "" || m == 0) { print "FAIL tlb_pages: no perf lines"; exit 1 } \
+	        printf "tlb_pages: L2 TLB hit rate %.1f%% (%d of %d L1 TLB misses), %.1f walks a thousand instructions (%d walks, %d from the page-walk cache, in %d instructions)\n", \
+	          100 * (m - l) / m, m - l, m, 1000 * w / i, w, c, i }' $(MEASURE_DIR)/tlb_pages.log
