@@ -69,3 +69,100 @@ Other checks
    * - ``make measure``
      - The performance figures of the README, from the core's counters, the
        memory model and a bound probe that times mispredicted branches.
+
+MMU testbench
+-------------
+
+``dv/unit/mmu/tb_mmu.sv`` drives dgf_mmu from three request slots (the
+DTLB's two miss registers and the ITLB's one) and answers the PTE port from
+page tables that grow as they are read. Its reference walk follows the
+privileged specification and the address translation section of the memory
+chapter, and every answer is compared with it: faults, page, level and
+split, PTE and PMP permissions, and the A and D bits written to memory. The
+stimulus mixes misses to one page from two slots, ``sfence.vma`` at random
+points and while both walkers wait for a PTE, PTE changes followed by an
+``sfence.vma``, CSR writes, superpages that PMP or a main-memory edge
+divides, tables whose reads return a bus error, phases in which the PTE port
+takes one read at a time, and resets in the middle of walks with a changed
+PTE that no TLB may keep. After each reset a request is presented in the
+first cycle. A request dropped by a flush must get no answer, and a request
+taken after a flush must match the page tables as they are after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Test
+     - Seed
+     - Difference
+   * - ``mmu``, ``mmu_seed2``, ``mmu_seed3``
+     - 1, 2, 3
+     - none
+   * - ``mmu_random_start``
+     - 4
+     - dgf_mmu starts from a random state
+   * - ``mmu_duplicate_walks``
+     - 5
+     - Fails when both walkers read the leaf PTE of one page for two
+       requests before either is answered, where the page needs no fault
+       and no D update and no other request out shares that PTE.
+   * - ``mmu_request_in_reset``
+     - 6
+     - The request after each reset is presented in the last reset cycle
+       already, and must not be taken until reset has ended.
+
+Every run must show each kind of stimulus (fills, faults, A/D updates,
+split superpages, bus errors, ``sfence.vma`` with both walkers busy, resets
+during a walk, shared misses, walk and page-walk-cache events), or it fails.
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Case
+     - Test
+     - What it checks
+   * - A wrong-path load whose page walk faults
+     - ``core_wrong_path_walk_fault``
+     - A trained branch that waits for a cold line is mispredicted, and the
+       load on its wrong path reads an unmapped page. No trap may be taken,
+       the walk counter (event 19) must count the wrong-path walk, and the
+       correct path's sum must be right. The page is then mapped with an
+       ``sfence.vma`` for another page only, and a load from it must return
+       the new data, so the faulting walk filled no TLB.
+   * - ``sfence.vma`` while both walkers are busy
+     - ``core_sfence_busy_walkers``
+     - A store miss holds ``sfence.vma`` at the head while a younger load
+       and a fetch walk through a level-1 pointer whose new value is still
+       in the store queue. The old tables answer 400 cycles late, and the
+       MMU checker must count an ``sfence.vma`` with both walkers busy. The
+       load and the fetch must take no fault and see the new pages, also
+       after the dropped walks have returned. This test is listed in
+       ``dv/known_failures.txt``: the core hangs after the fence.
+   * - A fused pair whose second half faults
+     - ``core_fusion``
+     - Each fusable pair is split across a page boundary in Sv39 with the
+       second page unmapped. The first half retires, and the fetch fault
+       reports the pc of the second instruction in ``mepc``, or for an
+       instruction that straddles the boundary its own pc with the address
+       of the faulting half in ``mtval``.
+   * - A misaligned store crossing into a page without permission
+     - ``core_misaligned_perm``
+     - Stores of 2, 4 and 8 bytes (also ``fsd``) cross from a writable page
+       into a read-only or invalid one, and the other way. Each takes a
+       store page fault with the instruction's pc, and no byte changes on
+       either page. A two-half version of this test is being added on
+       another branch.
+   * - An LR/SC reservation broken by an interrupt
+     - ``core_lrsc_irq``
+     - The timer interrupt sweeps across an LR/SC loop one cycle later each
+       round. An SC after an interrupt taken after its LR must fail.
+   * - An LR/SC reservation broken by an eviction
+     - ``core_lrsc_evict``
+     - Written on another branch and not yet merged here.
+
+Every corner-case test also compares each retired instruction with the
+reference model.
