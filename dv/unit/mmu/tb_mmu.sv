@@ -472,6 +472,7 @@ module tb_mmu #(
   // in serial phases the port takes one read at a time, as the d-cache does
   // while a pte read misses
   logic ptw_serial = 1'b0;
+  logic slow_reads = 1'b0;
   logic ptw_one_out = 1'b0;
 
   assign ptw.req_ready = rst_n && ptw_gate && !ptw_one_out;
@@ -502,6 +503,9 @@ module tb_mmu #(
         answer.data = read_word(pa);
         answer.delay = ($urandom_range(99) < (ptw_serial ? 50 : 15)) ? $urandom_range(40, 10) :
             $urandom_range(6, 1);
+        // a read that goes to memory behind a slow device
+        if (ptw_serial && $urandom_range(99) < 5) answer.delay = $urandom_range(400, 150);
+        if (slow_reads) answer.delay = 400;
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
@@ -676,7 +680,7 @@ module tb_mmu #(
   logic slot_dropped[Slots] = '{default: 1'b0};
 
   task automatic request(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
-                         logic always_check = 1'b0, logic early = 1'b0);
+                         logic always_check = 1'b0, logic early = 1'b0, int watch_after_flush = -1);
     int side = slot_side(slot);
     priv_e priv = mode_priv;
     logic unchecked;
@@ -762,9 +766,8 @@ module tb_mmu #(
     // may follow it soon, while the aborted walks still wait for their ptes
     if (gone) begin
       dropped++;
-      repeat ($urandom_range(
-          30, 1
-      )) begin
+      if (watch_after_flush < 0) watch_after_flush = $urandom_range(30, 1);
+      repeat (watch_after_flush) begin
         if (reset_seen != resets || slots[slot].out) break;
         if (answered_now(slot)) fail($sformatf("slot %0d answered after a flush", slot));
         @(negedge clk);
@@ -977,6 +980,63 @@ module tb_mmu #(
     flushing = 0;
   endtask
 
+  // both walkers on slow reads, one of them still waiting for the port, when
+  // sfence.vma drops their requests; the same pages are asked for again at
+  // once and must be answered after the aborted walks end
+  task automatic fence_over_slow_walks(int round);
+    logic [VPN_W-1:0] fetch_page;
+    logic [VPN_W-1:0] load_page;
+    bit fetch_done = 0;
+    bit load_done = 0;
+    mode_priv = PRIV_S;
+    satp_mode = 4'd8;
+    satp_ppn = new_table(2);
+    pmpcfg = '0;
+    pmpcfg[NUM_PMP-1] = 8'h1f;
+    pmpaddr[NUM_PMP-1] = '1;
+    config_changes++;
+    csr.tlb_flush = 1'b1;
+    @(negedge clk);
+    csr.tlb_flush = 1'b0;
+    fetch_page = VPN_W'((Main0Base >> 12) + 64'h100 * round + 1);
+    load_page = VPN_W'((Main0Base >> 12) + 64'h100 * round + 2);
+    ptw_serial = 1'b1;
+    slow_reads = 1'b1;
+    fork
+      request(2, fetch_page, ACCESS_FETCH, 1'b0, 1'b0, 1'b0, 0);
+      request(0, load_page, ACCESS_LOAD, 1'b0, 1'b0, 1'b0, 0);
+    join_none
+    for (int i = 0; i < 2000 && !(walker_busy != '0 && ptw.req_valid && !ptw.req_ready); i++) begin
+      @(negedge clk);
+    end
+    sfence(1'b0, '0);
+    wait fork;
+    slow_reads = 1'b0;
+    fork
+      begin
+        request(2, fetch_page, ACCESS_FETCH, 1'b0);
+        fetch_done = 1;
+      end
+      begin
+        request(0, load_page, ACCESS_LOAD, 1'b0);
+        load_done = 1;
+      end
+    join_none
+    for (int i = 0; i < 4000 && !(fetch_done && load_done); i++) @(negedge clk);
+    if (!(fetch_done && load_done)) begin
+      fail($sformatf(
+           "no answer after sfence.vma dropped two slow walks (fetch %b, load %b)",
+           fetch_done,
+           load_done
+           ));
+      disable fork;
+      itlb.req_valid = 1'b0;
+      dtlb.req_valid = 1'b0;
+      dtlb_port = new(1);
+    end
+    ptw_serial = 1'b0;
+  endtask
+
   // reset in mid-walk, with a changed pte that no tlb may remember, then a
   // request in the first cycle after reset
   task automatic reset_mid_walk();
@@ -1046,6 +1106,11 @@ module tb_mmu #(
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    if ($test$plusargs("fence_over_slow_walks")) begin
+      for (int round = 0; round < 4; round++) fence_over_slow_walks(round);
+      csr_write();
+    end
 
     fork
       requester(0);

@@ -10,3 +10,7 @@ $(eval $(call sim_test,mmu_duplicate_walks,$(MMU_TB),tb_mmu,5,+duplicate_walks_f
 
 # a request held through the last reset cycle must not be taken before reset ends
 $(eval $(call sim_test,mmu_request_in_reset,$(MMU_TB),tb_mmu,6,+request_in_reset))
+
+# sfence.vma over two slow walks, one of them waiting for the PTE port, then
+# the same pages again
+$(eval $(call sim_test,mmu_fence_slow_walks,$(MMU_TB),tb_mmu,7,+fence_over_slow_walks))
