@@ -110,6 +110,12 @@ taken after a flush must match the page tables as they are after it.
      - 6
      - The request after each reset is presented in the last reset cycle
        already, and must not be taken until reset has ended.
+   * - ``mmu_fence_slow_walks``
+     - 7
+     - First, four rounds in which a fetch and a load walk on PTE reads
+       that take 400 cycles, one walker's read out and the other's waiting
+       for the port, when ``sfence.vma`` drops them. The same pages are
+       asked for again at once and must be answered within 4,000 cycles.
 
 Every run must show each kind of stimulus (fills, faults, A/D updates,
 split superpages, bus errors, ``sfence.vma`` with both walkers busy, resets
