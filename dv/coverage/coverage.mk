@@ -33,6 +33,7 @@ COV_DIRECTED := dr12_store_load_mix subword dr2_port_pressure branches misaligne
   timer_irq rvc_mix access_fault ecall amo_sc_forward_irq amo_sc_forward \
   paging sfence_split noncanonical fusion io_fetch misaligned_perm misaligned_io ext_irq \
   wfi_wake lrsc_irq amo_sc_irq_sweep hpm_events dr8_store_fill_error dr4_drain_sweep \
+  wrong_path_walk_fault tlb_pages \
   rand_1 rand_2 rand_3 rand_4 randfp_1 randfp_2 randfp_3 randfp_4
 
 # bus stress and a reset while reads are open
@@ -42,10 +43,16 @@ COV_VARIANTS := sieve.backpressure dr12_store_load_mix.backpressure chase.reset
 
 COV_RUNS ?= $(COV_KERNELS) $(COV_VARIANTS) $(COV_DIRECTED)
 
+# unit testbenches that also run under coverage, each its own build with top tb_<unit> and seed 1
+COV_UNITS ?= mmu
+COV_UNIT_RUNS = $(addprefix unit_,$(COV_UNITS))
+COV_UNIT_BINS = $(addprefix $(COV_DIR)/,$(addsuffix /Vtb,$(COV_UNIT_RUNS)))
+COV_ALL_RUNS = $(COV_RUNS) $(COV_UNIT_RUNS)
+
 cov_program = $(firstword $(subst ., ,$(1)))
 cov_variant = $(word 2,$(subst ., ,$(1)))
 COV_PROGRAMS = $(sort $(foreach run,$(COV_RUNS),$(call cov_program,$(run))))
-COV_STATUS = $(addprefix $(COV_DIR)/runs/,$(addsuffix .status,$(COV_RUNS)))
+COV_STATUS = $(addprefix $(COV_DIR)/runs/,$(addsuffix .status,$(COV_RUNS) $(COV_UNIT_RUNS)))
 COV_DV_SV = $(filter dv/%,$(TB_COV_SV))
 COV_RTL_SV = $(filter rtl/%,$(TB_COV_SV))
 COV_UNKNOWN_VARIANTS = $(strip $(foreach run,$(COV_RUNS),$(if $(call cov_variant,$(run)),$(if \
@@ -61,27 +68,27 @@ coverage:
 	rm -rf $(COV_DIR)/runs $(COV_DIR)/coverage $(COV_DIR)/merged.dat $(COV_DIR)/*.cov.log; \
 	mkdir -p $(COV_DIR)/runs; \
 	echo "coverage: building the testbench and $(words $(COV_PROGRAMS)) programs"; \
-	$(MAKE) --no-print-directory -j$(NPROC) TB_BUILD=$(COV_DIR) tb-cov-build \
+	$(MAKE) --no-print-directory -j$(NPROC) TB_BUILD=$(COV_DIR) tb-cov-build $(COV_UNIT_BINS) \
 	  $(addprefix $(TESTS_BUILD)/,$(addsuffix .elf,$(COV_PROGRAMS))) > $(COV_DIR)/build.log 2>&1 || \
 	  { tail -40 $(COV_DIR)/build.log; \
 	    echo "coverage: FAIL, the build failed, log $(COV_DIR)/build.log"; exit 1; }; \
-	echo "coverage: $(words $(COV_RUNS)) runs"; \
+	echo "coverage: $(words $(COV_ALL_RUNS)) runs"; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) TB_BUILD=$(COV_DIR) coverage-runs || true; \
 	failed=0; \
-	for run in $(COV_RUNS); do \
+	for run in $(COV_ALL_RUNS); do \
 	  status=$$(cat $(COV_DIR)/runs/$$run.status 2>/dev/null || echo "did not run"); \
 	  if [ "$$status" != pass ]; then \
 	    echo "FAIL    $$run: $$status, log $(COV_DIR)/$$run.1.cov.log"; failed=$$((failed + 1)); fi; \
 	done; \
-	if [ $$failed -ne 0 ]; then echo "coverage: FAIL, $$failed of $(words $(COV_RUNS)) runs failed"; \
+	if [ $$failed -ne 0 ]; then echo "coverage: FAIL, $$failed of $(words $(COV_ALL_RUNS)) runs failed"; \
 	  exit 1; fi; \
 	data=$$(ls $(COV_DIR)/coverage/*.dat 2>/dev/null | wc -l); \
-	if [ $$data -ne $(words $(COV_RUNS)) ]; then \
-	  echo "coverage: FAIL, $$data data files for $(words $(COV_RUNS)) runs"; exit 1; fi; \
+	if [ $$data -ne $(words $(COV_ALL_RUNS)) ]; then \
+	  echo "coverage: FAIL, $$data data files for $(words $(COV_ALL_RUNS)) runs"; exit 1; fi; \
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DIR)/coverage/*.dat \
 	  > $(COV_DIR)/merge.log 2>&1 || { cat $(COV_DIR)/merge.log; echo "coverage: FAIL, merge failed"; \
 	  exit 1; }; \
-	echo "coverage: $(words $(COV_RUNS)) runs passed and merged"; \
+	echo "coverage: $(words $(COV_ALL_RUNS)) runs passed and merged"; \
 	$(PYTHON) $(COV_REPORT) $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --testbench-sources $(COV_DV_SV) --rtl-sources $(COV_RTL_SV) --missed $(COV_DIR)/missed.txt || \
 	  { echo "coverage: FAIL, no figures"; exit 1; }; \
@@ -100,3 +107,20 @@ $(COV_DIR)/runs/%.status: FORCE
 	elif ! grep -q '^PASS ' $(COV_DIR)/$*.1.cov.log; then echo "no pass line in the log" > $@; \
 	else echo pass > $@; fi; \
 	echo "$* $$(cat $@)"
+
+# a unit testbench's coverage build, rebuilt when its own files or the RTL change
+COV_UNIT_FLAGS := --binary --timing --assert -Wno-fatal --build-jobs 0 $(TB_COV_FLAGS)
+
+$(COV_DIR)/unit_%/Vtb: dv/unit/$$*/tb.f $$(wildcard dv/unit/$$*/*.sv) $$(COV_RTL_SV) $$(COV_DV_SV)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_UNIT_FLAGS) --top-module tb_$* -Mdir $(@D) -o Vtb -f dv/unit/$*/tb.f
+
+$(COV_DIR)/runs/unit_%.status: FORCE
+	@rc=0; mkdir -p $(COV_DIR)/coverage; timeout $(COV_TIMEOUT) $(COV_DIR)/unit_$*/Vtb +verilator+seed+1 \
+	  +verilator+coverage+file+$(COV_DIR)/coverage/unit_$*.1.dat > $(COV_DIR)/unit_$*.1.cov.log 2>&1 \
+	  || rc=$$?; \
+	if [ $$rc -eq 124 ]; then echo "time-out after $(COV_TIMEOUT) s" > $@; \
+	elif [ $$rc -ne 0 ]; then echo "exit status $$rc" > $@; \
+	elif ! grep -q '^PASS ' $(COV_DIR)/unit_$*.1.cov.log; then echo "no pass line in the log" > $@; \
+	else echo pass > $@; fi; \
+	echo "unit_$* $$(cat $@)"
