@@ -8,9 +8,9 @@ stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
 gives the rules the RTL must keep and the address translation, then the
-two Murphi models that checked
-them before the RTL was written, what those models decided and found, and
-the tests that follow from their counterexamples. What is seen at the
+two Murphi models that checked them before the RTL was written, what those
+models decided and found, and the tests that follow from their
+counterexamples. What is seen at the
 ports is specified in the interface chapter.
 
 Ordering rules
@@ -99,9 +99,15 @@ The DTLB holds up to two misses outstanding and the ITLB one. A DTLB miss
 whose page already has a miss outstanding in the DTLB launches nothing and
 waits for that answer. dgf_mmu keeps one request slot for each possible
 outstanding miss, three in all, so a request is taken in the cycle it is
-presented unless a flush is asserted. The request ID names the slot of
-the DTLB and is 0 for the ITLB. An answer carries the ID of its request,
-and at most one answer goes to each L1 TLB per cycle.
+presented unless a flush is asserted or ``rst_n`` is low. The request ID
+names the miss register of the DTLB and is 0 for the ITLB. An answer
+carries the ID of its request, and at most one answer goes to each L1 TLB
+per cycle. When answers for both DTLB IDs are ready, ID 0 is answered
+first.
+
+After every answer the DTLB lets its waiting loads and stores retry, even
+while its other miss is still out, and a retry that misses again on a
+page already out waits for the next answer.
 
 .. list-table:: L1 TLB to dgf_mmu (``dgf_tlb_if``)
    :header-rows: 1
@@ -157,9 +163,10 @@ L2 TLB
 Every entry is tagged with its VPN and its translation regime: translated
 (S- or U-mode with Sv39 or Sv48), bare (S- or U-mode without translation)
 or M-mode. Bare and M-mode entries are identity mappings that carry the
-PMP permissions, and they are cached like translated ones. A probe of the
-two arrays finds at most one matching entry, and an entry is used only by
-a request of its own regime.
+PMP permissions, and they are cached like translated ones. An entry is
+used only by a request of its own regime. Both arrays can match only
+after page tables change without ``sfence.vma``, and the small-page entry
+is then used.
 
 A request taken in cycle *t* probes in cycle *t* + 1 and, on a hit, is
 answered in cycle *t* + 3. The L1 TLB fills in that cycle, so an L1 miss
@@ -176,8 +183,8 @@ clear the same store takes a page fault. A PMP denial is never reported
 by dgf_mmu. The entry is filled with its PMP bits, and the L1 TLB reports
 the access fault.
 
-A walk that ends without a fault fills the L2 TLB in the cycle it
-answers. A 4 KiB page goes to the way of its set whose valid bit is clear,
+A walk that ends without a fault fills the L2 TLB as it ends, and its
+requester is answered in the next cycle. A 4 KiB page goes to the way of its set whose valid bit is clear,
 else to a pseudo-randomly chosen way. A store that walks only to set D
 refills the way in which its entry was found. Superpages and split pieces
 go to the superpage array, in the entry that already holds the same page
@@ -203,9 +210,10 @@ after its probe, and the walk starts in the next cycle. A request whose
 page (the 4 KiB VPN and the regime) is being walked for another request
 waits for that walk and probes again when any walk ends, so one page is
 never walked twice at once and never filled twice. A request that finds
-both walkers busy also waits and probes again when a walk ends. Because
-the oldest waiting request probes first, the next free walker goes to
-it, and neither TLB can starve the other.
+both walkers busy waits until a walker is free, which includes a walker
+that has drained the read of an aborted walk, and then probes again.
+Because the oldest waiting request probes first, the next free walker
+goes to it, and neither TLB can starve the other.
 
 A walk that faults answers its requester and fills nothing. A request
 that waited for it then probes, misses and walks for itself, because the
@@ -229,9 +237,9 @@ Flushes
      - The same.
    * - ``sfence.vma`` with an address
      - In the L1 TLBs, the entries that hold the address and every split
-       entry. In the L2 TLB, all four ways of the address's set, the
-       superpage entries that hold the address and every split entry. The
-       whole page-walk cache.
+       entry. In the L2 TLB, all four ways of the address's set and the
+       whole superpage array, which holds the split entries. The whole
+       page-walk cache.
 
 Every flush clears valid bits held in flops, all in that one cycle, and
 never reads a RAM. In the same cycle every walk is aborted, every request
@@ -243,8 +251,8 @@ request needs ``sfence_request`` low for a cycle first.
 Address-space identifiers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The TLBs hold no ASID (ASIDLEN is 0 in the TLBs, although the 16-bit
-``satp.ASID`` field is writable). Every write to ``satp`` flushes all
+The TLBs hold no ASID, although all 16 bits of ``satp.ASID`` are
+writable. Every write to ``satp`` flushes all
 translations, and ``sfence.vma`` ignores rs2 and flushes every address
 space. The G bit of a PTE is therefore not stored.
 
