@@ -123,12 +123,13 @@ module dgf_mmu_chk
   else $error("%m: both walkers walk page %h", walker_vpn[0]);
 
   // A request out is answered or walked soon after both walkers are idle, since a probe and a
-  // walker start take a few cycles.
+  // walker start take a few cycles. Every answer restarts the count, because under a stream of
+  // L2 TLB hits some request is out in every cycle.
   localparam int unsigned IdleLimit = 16;
   int unsigned idle_cycles;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle)) begin
+    if (!rst_n || flush || !(|tlb_out) || !(&walker_idle) || (|tlb_resp_valid)) begin
       idle_cycles <= 0;
     end else begin
       idle_cycles <= idle_cycles + 1;
