@@ -146,8 +146,7 @@ Corner cases
        in the store queue. The old tables answer 400 cycles late, and the
        MMU checker must count an ``sfence.vma`` with both walkers busy. The
        load and the fetch must take no fault and see the new pages, also
-       after the dropped walks have returned. This test is listed in
-       ``dv/known_failures.txt``: the core hangs after the fence.
+       after the dropped walks have returned.
    * - A fused pair whose second half faults
      - ``core_fusion``
      - Each fusable pair is split across a page boundary in Sv39 with the
