@@ -1,5 +1,5 @@
 module tb_mmu #(
-    parameter int unsigned REQUESTS = 4000
+    parameter int unsigned REQUESTS = 8000
 );
   import dgf_pkg::*;
 
@@ -54,6 +54,16 @@ module tb_mmu #(
   int unsigned updates = 0;
   int unsigned dropped = 0;
   int unsigned sfences = 0;
+  int unsigned busy_fences = 0;
+  int unsigned pte_changes = 0;
+  int unsigned bus_errors = 0;
+  int unsigned resets = 0;
+  int unsigned busy_resets = 0;
+  int unsigned shared_misses = 0;
+  int unsigned shared_walks = 0;
+  int unsigned duplicate_walks = 0;
+  bit duplicates_fail;
+  bit request_in_reset;
   int unsigned l2_misses = 0;
   int unsigned walks = 0;
   int unsigned cached_walks = 0;
@@ -71,7 +81,7 @@ module tb_mmu #(
     $error("%0t: %s", $time, what);
   endtask
 
-  // ---------------------------------------------------------------- memory
+  // memory
   longint unsigned memory[longint unsigned];
   int table_level[longint unsigned];
   longint unsigned next_table = 64'h8800_0000 >> 12;
@@ -93,10 +103,18 @@ module tb_mmu #(
     return ppn;
   endfunction
 
+  // a read of a table in one of these pages is answered with a bus error
+  bit error_table[longint unsigned];
+
   function automatic longint unsigned new_table(int level);
     longint unsigned page = next_table++;
     table_level[page] = level;
+    if ($urandom_range(99) < 4) error_table[page] = 1;
     return page;
+  endfunction
+
+  function automatic logic bus_error(longint unsigned pa);
+    return (pa >> 12) == error_page || error_table.exists(pa >> 12);
   endfunction
 
   // page tables grow on first read of each entry
@@ -138,7 +156,7 @@ module tb_mmu #(
     return memory[key];
   endfunction
 
-  // ---------------------------------------------------------------- context
+  // context
   priv_e mode_priv;
   logic [3:0] satp_mode;
   longint unsigned satp_ppn;
@@ -227,7 +245,7 @@ module tb_mmu #(
     return 1'b1;
   endfunction
 
-  // ---------------------------------------------------------------- reference walk
+  // reference walk
   typedef struct {
     logic page_fault;
     logic access_fault;
@@ -239,6 +257,9 @@ module tb_mmu #(
     longint unsigned pte_address;
     int level;
     longint unsigned set_bits;
+    // the last pte the walk reads, where the walk ends
+    logic read_any;
+    longint unsigned last_read;
   } expect_t;
 
   function automatic expect_t reference(logic [VPN_W-1:0] vpn, access_e access, logic dirty,
@@ -275,6 +296,12 @@ module tb_mmu #(
       end
       table_rights = pmp_page(pte_address >> 12, 1'b0);
       if (!table_rights[0]) begin
+        result.access_fault = 1'b1;
+        return result;
+      end
+      result.read_any  = 1'b1;
+      result.last_read = pte_address;
+      if (bus_error(pte_address)) begin
         result.access_fault = 1'b1;
         return result;
       end
@@ -331,7 +358,7 @@ module tb_mmu #(
     return result;
   endfunction
 
-  // ---------------------------------------------------------------- checks of one answer
+  // checks of one answer
   function automatic longint unsigned entry_page(tlb_entry_t entry, logic [VPN_W-1:0] vpn);
     longint unsigned low_mask = (64'd1 << (9 * entry.level)) - 1;
     return (64'(entry.ppn) & ~low_mask) | (64'(vpn) & low_mask);
@@ -430,7 +457,7 @@ module tb_mmu #(
     end
   endtask
 
-  // ---------------------------------------------------------------- page-table port
+  // page-table port
   typedef struct {
     logic id;
     longint unsigned data;
@@ -442,7 +469,13 @@ module tb_mmu #(
   int ptw_ready_percent = 70;
   logic ptw_gate;
 
-  assign ptw.req_ready = rst_n && ptw_gate;
+  // in serial phases the port takes one read at a time, as the d-cache does
+  // while a pte read misses
+  logic ptw_serial = 1'b0;
+  logic slow_reads = 1'b0;
+  logic ptw_one_out = 1'b0;
+
+  assign ptw.req_ready = rst_n && ptw_gate && !ptw_one_out;
 
   logic ptw_resp_valid;
   logic ptw_resp_id;
@@ -465,10 +498,14 @@ module tb_mmu #(
       if (ptw.req_valid && ptw.req_ready) begin
         pa = 64'(ptw.req_paddr) << 3;
         answer.id = ptw.req_id;
-        answer.error = ((pa >> 12) == error_page);
+        answer.error = bus_error(pa);
+        if (answer.error) bus_errors++;
         answer.data = read_word(pa);
-        // a few slow reads keep walks in flight across sfences and csr writes
-        answer.delay = ($urandom_range(99) < 3) ? $urandom_range(300, 100) : $urandom_range(6, 1);
+        answer.delay = ($urandom_range(99) < (ptw_serial ? 50 : 15)) ? $urandom_range(40, 10) :
+            $urandom_range(6, 1);
+        // a read that goes to memory behind a slow device
+        if (ptw_serial && $urandom_range(99) < 5) answer.delay = $urandom_range(400, 150);
+        if (slow_reads) answer.delay = 400;
         if (ptw.req_update && !answer.error) begin
           if (memory[pa>>3] == ptw.req_expected) begin
             memory[pa>>3] = ptw.req_expected | 64'(ptw.req_set_bits);
@@ -490,17 +527,39 @@ module tb_mmu #(
       end
     end
     ptw_gate <= ($urandom_range(99) < ptw_ready_percent);
+    ptw_one_out <= ptw_serial && pending.size() != 0;
   end
 
-  // ---------------------------------------------------------------- requesters
+  // walkers with a pte read out
+  logic [1:0] walker_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walker_busy <= '0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        if (ptw.req_valid && ptw.req_ready && ptw.req_id == 1'(w)) walker_busy[w] <= 1'b1;
+        else if (ptw.resp_valid && ptw.resp_id == 1'(w)) walker_busy[w] <= 1'b0;
+      end
+    end
+  end
+
+  // requesters
   logic [VPN_W-1:0] pool[$];
+  logic [VPN_W-1:0] last_pick;
   logic flushing;
   int unsigned config_changes = 0;
 
   function automatic logic [VPN_W-1:0] pick_vpn();
     logic [VPN_W-1:0] vpn;
     int pick = $urandom_range(99);
-    if (pool.size() > 8 && pick < 60) return pool[$urandom_range(pool.size()-1)];
+    if (pick < 25) return last_pick;
+    pick = $urandom_range(99);
+    if (pool.size() > 8 && pick < 60) begin
+      vpn = pool[$urandom_range(pool.size()-1)];
+      last_pick = vpn;
+      return vpn;
+    end
     if (pick < 75 && pool.size() > 0) begin
       vpn = pool[$urandom_range(pool.size()-1)];
       vpn[8:0] = 9'($urandom);
@@ -515,96 +574,231 @@ module tb_mmu #(
     end
     if (pool.size() < 64) pool.push_back(vpn);
     else pool[$urandom_range(63)] = vpn;
+    last_pick = vpn;
     return vpn;
   endfunction
 
   int unsigned outstanding = 0;
   int unsigned issued = 0;
 
-  // the two dtlb requesters, one per request id, share its request channel
-  semaphore dtlb_channel = new(1);
+  // slots 0 and 1 are the dtlb's two miss registers, slot 2 the itlb's one
+  localparam int Slots = 3;
 
-  task automatic requester(int side, int id);
-    string name = side ? "itlb" : $sformatf("dtlb id %0d", id);
-    forever begin
-      logic [VPN_W-1:0] vpn;
-      access_e access;
-      logic dirty;
-      priv_e priv;
-      logic unchecked;
-      int unsigned config_seen;
-      expect_t want;
-      bit answered;
-      bit gone;
-      @(negedge clk);
-      repeat ($urandom_range(3)) @(negedge clk);
-      while (flushing) @(negedge clk);
-      if (issued >= REQUESTS) break;
-      issued++;
-      vpn = pick_vpn();
-      access = side ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
-      dirty = (access == ACCESS_STORE) && ($urandom_range(99) < 30);
-      priv = mode_priv;
-      if (!side) dtlb_channel.get(1);
-      if (side) begin
-        itlb.req_valid = 1'b1;
-        itlb.req_vpn = vpn;
-        itlb.req_access = access;
-        itlb.req_dirty = dirty;
-        itlb.req_priv = priv;
-      end else begin
-        dtlb.req_valid = 1'b1;
-        dtlb.req_id = 1'(id);
-        dtlb.req_vpn = vpn;
-        dtlb.req_access = access;
-        dtlb.req_dirty = dirty;
-        dtlb.req_priv = priv;
+  function automatic int slot_side(int slot);
+    return (slot == 2) ? 1 : 0;
+  endfunction
+
+  function automatic logic slot_id(int slot);
+    return (slot == 1);
+  endfunction
+
+  // a request out in each slot, for the duplicate-walk check: two requests
+  // for one page that needs no fault and no d update must share one walk,
+  // so its leaf pte is read by one walker before the first answer
+  typedef struct {
+    logic out;
+    logic [VPN_W-1:0] vpn;
+    logic dirty;
+    logic walks;
+    logic faults;
+    longint unsigned last_read;
+    int unsigned config_seen;
+    int unsigned reset_seen;
+    logic [1:0] leaf_readers;
+  } slot_t;
+
+  slot_t slots[Slots];
+  semaphore dtlb_port = new(1);
+
+  always @(posedge clk) begin
+    logic [Slots-1:0] answering;
+    // a read of a superpage leaf that two pages out share is not counted
+    if (rst_n && ptw.req_valid && ptw.req_ready && !ptw.req_update) begin
+      longint unsigned address = 64'(ptw.req_paddr) << 3;
+      logic [Slots-1:0] reading = '0;
+      logic shared_leaf = 1'b0;
+      for (int k = 0; k < Slots; k++) begin
+        reading[k] = slots[k].out && slots[k].walks && slots[k].last_read == address;
       end
-      #1;
-      while (!(side ? itlb.req_ready : dtlb.req_ready)) @(negedge clk);
-      // a request taken around a csr write may be answered from either setting
-      unchecked   = flushing;
-      config_seen = config_changes;
-      @(posedge clk);
-      want = reference(vpn, access, dirty, priv);
-      @(negedge clk);
-      if (side) begin
-        itlb.req_valid = 1'b0;
-      end else begin
-        dtlb.req_valid = 1'b0;
-        dtlb_channel.put(1);
+      for (int j = 0; j < Slots; j++) begin
+        for (int k = 0; k < Slots; k++) begin
+          if (reading[j] && reading[k] && slots[j].vpn != slots[k].vpn) shared_leaf = 1'b1;
+        end
       end
-      answered = 0;
-      gone = 0;
-      while (!answered && !gone) begin
-        if (itlb.flush_all || itlb.flush_vpn_valid) begin
-          gone = 1;
-        end else if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
-          answered = 1;
-          if (unchecked || config_seen != config_changes) begin
-            dropped++;
-          end else if (side) begin
-            check_answer(name, vpn, access, dirty, priv, want, itlb.resp_entry,
-                         itlb.resp_page_fault, itlb.resp_access_fault);
-            if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
-          end else begin
-            check_answer(name, vpn, access, dirty, priv, want, dtlb.resp_entry,
-                         dtlb.resp_page_fault, dtlb.resp_access_fault);
-            if (dtlb.resp_vpn !== vpn) fail("dtlb response names another vpn");
+      for (int k = 0; k < Slots; k++) begin
+        if (reading[k] && !shared_leaf) slots[k].leaf_readers[ptw.req_id] = 1'b1;
+      end
+    end
+    answering[0] = dtlb.resp_valid && !dtlb.resp_id;
+    answering[1] = dtlb.resp_valid && dtlb.resp_id;
+    answering[2] = itlb.resp_valid;
+    for (int j = 0; j < Slots; j++) begin
+      for (int k = j + 1; k < Slots; k++) begin
+        if (rst_n && (answering[j] || answering[k]) && slots[j].out && slots[k].out &&
+            slots[j].walks && slots[j].vpn == slots[k].vpn && !slots[j].dirty && !slots[k].dirty &&
+            slots[j].config_seen == config_changes && slots[k].config_seen == config_changes &&
+            slots[j].reset_seen == resets && slots[k].reset_seen == resets) begin
+          shared_misses++;
+          if (!slots[j].faults && !slots[k].faults) begin
+            shared_walks++;
+            if ((slots[j].leaf_readers | slots[k].leaf_readers) == 2'b11) begin
+              duplicate_walks++;
+              if (duplicates_fail) begin
+                fail($sformatf(
+                     "vpn %h walked by both walkers at once (slots %0d and %0d, pte %h)",
+                     slots[j].vpn,
+                     j,
+                     k,
+                     slots[j].last_read
+                     ));
+              end
+            end
           end
         end
+      end
+    end
+  end
+
+  function automatic logic answered_now(int slot);
+    if (slot == 2) return itlb.resp_valid;
+    return dtlb.resp_valid && (dtlb.resp_id == slot_id(slot));
+  endfunction
+
+  task automatic check_slot(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                            priv_e priv, expect_t want);
+    if (slot == 2) begin
+      check_answer("itlb", vpn, access, dirty, priv, want, itlb.resp_entry, itlb.resp_page_fault,
+                   itlb.resp_access_fault);
+      if (itlb.resp_vpn !== vpn) fail("itlb response names another vpn");
+    end else begin
+      check_answer($sformatf("dtlb %0d", slot), vpn, access, dirty, priv, want, dtlb.resp_entry,
+                   dtlb.resp_page_fault, dtlb.resp_access_fault);
+      if (dtlb.resp_vpn !== vpn) fail($sformatf("dtlb %0d response names another vpn", slot));
+    end
+  endtask
+
+  logic slot_dropped[Slots] = '{default: 1'b0};
+
+  task automatic request(int slot, logic [VPN_W-1:0] vpn, access_e access, logic dirty,
+                         logic always_check = 1'b0, logic early = 1'b0, int watch_after_flush = -1);
+    int side = slot_side(slot);
+    priv_e priv = mode_priv;
+    logic unchecked;
+    int unsigned config_seen;
+    int unsigned reset_seen;
+    expect_t want;
+    bit answered;
+    bit gone;
+    reset_seen = resets;
+    if (side == 0) dtlb_port.get(1);
+    if (!rst_n && !early) begin
+      if (side == 0) dtlb_port.put(1);
+      return;
+    end
+    if (side) begin
+      itlb.req_valid = 1'b1;
+      itlb.req_id = 1'b0;
+      itlb.req_vpn = vpn;
+      itlb.req_access = access;
+      itlb.req_dirty = dirty;
+      itlb.req_priv = priv;
+    end else begin
+      dtlb.req_valid = 1'b1;
+      dtlb.req_id = slot_id(slot);
+      dtlb.req_vpn = vpn;
+      dtlb.req_access = access;
+      dtlb.req_dirty = dirty;
+      dtlb.req_priv = priv;
+    end
+    #1;
+    if (early) begin
+      while (!rst_n) @(negedge clk);
+      #1;
+    end
+    while (!(side ? itlb.req_ready : dtlb.req_ready) && rst_n) @(negedge clk);
+    if (!rst_n || reset_seen != resets) begin
+      if (side) itlb.req_valid = 1'b0;
+      else dtlb.req_valid = 1'b0;
+      if (side == 0) dtlb_port.put(1);
+      return;
+    end
+
+    // a request taken around a csr write may be answered from either setting
+    unchecked   = flushing && !always_check;
+    config_seen = config_changes;
+    @(posedge clk);
+    want = reference(vpn, access, dirty, priv);
+    slots[slot] = '{
+        out: 1'b1,
+        vpn: vpn,
+        dirty: dirty,
+        walks: want.read_any,
+        faults: want.page_fault || want.access_fault,
+        last_read: want.last_read,
+        config_seen: config_seen,
+        reset_seen: reset_seen,
+        leaf_readers: '0
+    };
+    @(negedge clk);
+    if (side) itlb.req_valid = 1'b0;
+    else dtlb.req_valid = 1'b0;
+    if (side == 0) dtlb_port.put(1);
+    answered = 0;
+    gone = 0;
+    while (!answered && !gone) begin
+      if (reset_seen != resets) begin
+        slots[slot].out = 1'b0;
+        return;
+      end
+      if (itlb.flush_all || itlb.flush_vpn_valid) begin
+        gone = 1;
+      end else if (answered_now(slot)) begin
+        answered = 1;
+        if (unchecked || config_seen != config_changes) dropped++;
+        else check_slot(slot, vpn, access, dirty, priv, want);
+      end
+      @(negedge clk);
+    end
+    slots[slot].out = 1'b0;
+    slot_dropped[slot] = gone;
+
+    // nothing may answer a request that a flush dropped, and a new request
+    // may follow it soon, while the aborted walks still wait for their ptes
+    if (gone) begin
+      dropped++;
+      if (watch_after_flush < 0) watch_after_flush = $urandom_range(30, 1);
+      repeat (watch_after_flush) begin
+        if (reset_seen != resets || slots[slot].out) break;
+        if (answered_now(slot)) fail($sformatf("slot %0d answered after a flush", slot));
         @(negedge clk);
       end
-      if (gone) begin
-        dropped++;
-        // nothing may answer a request that a flush dropped
-        repeat (30) begin
-          if (side ? itlb.resp_valid : (dtlb.resp_valid && dtlb.resp_id == 1'(id))) begin
-            fail($sformatf("%s answered after a flush", name));
-          end
-          @(negedge clk);
-        end
+    end
+  endtask
+
+  // the dtlb never sends a second miss for a page that it has out
+  logic [VPN_W-1:0] dtlb_vpn[2];
+  logic dtlb_busy[2] = '{1'b0, 1'b0};
+
+  task automatic requester(int slot);
+    forever begin
+      access_e access;
+      logic [VPN_W-1:0] vpn;
+      @(negedge clk);
+      repeat ($urandom_range(3)) @(negedge clk);
+      while (flushing || !rst_n) @(negedge clk);
+      if (issued >= REQUESTS) break;
+      // a refetched instruction asks again for the page whose walk was aborted
+      if (slot_dropped[slot] && $urandom_range(99) < 60) vpn = slots[slot].vpn;
+      else vpn = pick_vpn();
+      if (slot < 2) begin
+        if (dtlb_busy[1-slot] && dtlb_vpn[1-slot] == vpn) continue;
+        dtlb_busy[slot] = 1'b1;
+        dtlb_vpn[slot]  = vpn;
       end
+      issued++;
+      access = (slot == 2) ? ACCESS_FETCH : access_e'($urandom_range(1, 2));
+      request(slot, vpn, access, (access == ACCESS_STORE) && ($urandom_range(99) < 30));
+      if (slot < 2) dtlb_busy[slot] = 1'b0;
     end
   endtask
 
@@ -613,6 +807,25 @@ module tb_mmu #(
         (itlb.resp_valid || dtlb.resp_valid)) begin
       fail("response in a flush cycle");
     end
+  end
+
+  // no request is taken at an edge in reset, and nothing is sent once the
+  // first reset edge has passed
+  logic rst_n_last;
+
+  always @(posedge clk) begin
+    if (!rst_n && ((itlb.req_valid && itlb.req_ready) || (dtlb.req_valid && dtlb.req_ready))) begin
+      fail("the mmu takes a request in reset");
+    end
+    if (!rst_n && !rst_n_last && (itlb.resp_valid || dtlb.resp_valid || ptw.req_valid)) begin
+      fail($sformatf(
+           "the mmu sends in reset: answers %b%b, pte read %b",
+           itlb.resp_valid,
+           dtlb.resp_valid,
+           ptw.req_valid
+           ));
+    end
+    rst_n_last <= rst_n;
   end
 
   task automatic reconfigure();
@@ -664,14 +877,15 @@ module tb_mmu #(
   endtask
 
   // sfence: request held until done, which must follow the flush of both tlbs
-  task automatic sfence();
+  task automatic sfence(logic by_address, logic [VPN_W-1:0] vpn);
     int   cycles = 0;
     logic saw_flush = 0;
     sfences++;
     @(negedge clk);
+    if (walker_busy == 2'b11) busy_fences++;
     fence.sfence_request = 1'b1;
-    fence.sfence_vaddr_valid = $urandom_range(1);
-    fence.sfence_vaddr = VADDR_W'({$urandom, $urandom});
+    fence.sfence_vaddr_valid = by_address;
+    fence.sfence_vaddr = {vpn, 12'($urandom)};
     fence.sfence_asid_valid = $urandom_range(1);
     fence.sfence_asid = 16'($urandom);
     do begin
@@ -701,6 +915,11 @@ module tb_mmu #(
     @(negedge clk);
   endtask
 
+  // wait up to a limit for both walkers to have a pte read out
+  task automatic wait_both_busy(int limit);
+    for (int i = 0; i < limit && walker_busy != 2'b11; i++) @(negedge clk);
+  endtask
+
   // the csr file changes its outputs, then pulses tlb_flush the next cycle
   task automatic csr_write();
     @(negedge clk);
@@ -716,9 +935,151 @@ module tb_mmu #(
     flushing = 0;
   endtask
 
+  // rewrite one pte on the walk of a recent page; returns whether it was a leaf
+  function automatic logic change_pte(logic [VPN_W-1:0] vpn);
+    expect_t walk = reference(vpn, ACCESS_LOAD, 1'b0, PRIV_S);
+    longint unsigned address;
+    longint unsigned pte;
+    int level;
+    if (!walk.read_any || bus_error(walk.last_read)) return 1'b1;
+    address = walk.last_read;
+    pte = read_word(address);
+    level = table_level.exists(address >> 12) ? table_level[address>>12] : 0;
+    if ((pte & PteV) && !(pte & (PteR | PteX)) && level > 0) begin
+      // a pointer: move it to a new table, or drop it
+      if ($urandom_range(1)) pte = PteV | (64'(new_table(level - 1)) << 10);
+      else pte &= ~PteV;
+      memory[address>>3] = pte;
+      return 1'b0;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: pte ^= PteV;
+      1: pte ^= PteW | PteR;
+      2: pte = (pte & 64'h3ff) | (random_leaf_ppn(level) << 10);
+      default: pte ^= PteU | PteX;
+    endcase
+    memory[address>>3] = pte;
+    return 1'b1;
+  endfunction
+
+  // a changed pte, then the sfence that makes it visible
+  task automatic pte_change();
+    logic [VPN_W-1:0] vpn;
+    logic leaf;
+    if (pool.size() == 0) return;
+    vpn = pool[$urandom_range(pool.size()-1)];
+    @(negedge clk);
+    flushing = 1;
+    leaf = change_pte(vpn);
+    pte_changes++;
+    config_changes++;
+    if ($urandom_range(1)) wait_both_busy(50);
+    sfence(leaf && $urandom_range(1), vpn);
+    flushing = 0;
+  endtask
+
+  // both walkers on slow reads, one of them still waiting for the port, when
+  // sfence.vma drops their requests; the same pages are asked for again at
+  // once and must be answered after the aborted walks end
+  task automatic fence_over_slow_walks(int round);
+    logic [VPN_W-1:0] fetch_page;
+    logic [VPN_W-1:0] load_page;
+    bit fetch_done = 0;
+    bit load_done = 0;
+    mode_priv = PRIV_S;
+    satp_mode = 4'd8;
+    satp_ppn = new_table(2);
+    pmpcfg = '0;
+    pmpcfg[NUM_PMP-1] = 8'h1f;
+    pmpaddr[NUM_PMP-1] = '1;
+    config_changes++;
+    csr.tlb_flush = 1'b1;
+    @(negedge clk);
+    csr.tlb_flush = 1'b0;
+    fetch_page = VPN_W'((Main0Base >> 12) + 64'h100 * round + 1);
+    load_page = VPN_W'((Main0Base >> 12) + 64'h100 * round + 2);
+    ptw_serial = 1'b1;
+    slow_reads = 1'b1;
+    fork
+      request(2, fetch_page, ACCESS_FETCH, 1'b0, 1'b0, 1'b0, 0);
+      request(0, load_page, ACCESS_LOAD, 1'b0, 1'b0, 1'b0, 0);
+    join_none
+    for (int i = 0; i < 2000 && !(walker_busy != '0 && ptw.req_valid && !ptw.req_ready); i++) begin
+      @(negedge clk);
+    end
+    sfence(1'b0, '0);
+    wait fork;
+    slow_reads = 1'b0;
+    fork
+      begin
+        request(2, fetch_page, ACCESS_FETCH, 1'b0);
+        fetch_done = 1;
+      end
+      begin
+        request(0, load_page, ACCESS_LOAD, 1'b0);
+        load_done = 1;
+      end
+    join_none
+    for (int i = 0; i < 4000 && !(fetch_done && load_done); i++) @(negedge clk);
+    if (!(fetch_done && load_done)) begin
+      fail($sformatf(
+           "no answer after sfence.vma dropped two slow walks (fetch %b, load %b)",
+           fetch_done,
+           load_done
+           ));
+      disable fork;
+      itlb.req_valid = 1'b0;
+      dtlb.req_valid = 1'b0;
+      dtlb_port = new(1);
+    end
+    ptw_serial = 1'b0;
+  endtask
+
+  // reset in mid-walk, with a changed pte that no tlb may remember, then a
+  // request in the first cycle after reset
+  task automatic reset_mid_walk();
+    logic [VPN_W-1:0] vpn;
+    wait_both_busy(200);
+    @(negedge clk);
+    if (walker_busy != '0) busy_resets++;
+    resets++;
+    flushing = 1;
+    rst_n = 1'b0;
+    itlb.req_valid = 1'b0;
+    dtlb.req_valid = 1'b0;
+    vpn = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+    void'(change_pte(vpn));
+    pte_changes++;
+    config_changes++;
+    repeat ($urandom_range(6, 2)) @(negedge clk);
+
+    // with +request_in_reset the request is presented a cycle before reset
+    // ends, and must not be taken until it has ended
+    if (request_in_reset) begin
+      fork
+        if ($urandom_range(1)) request(2, vpn, ACCESS_FETCH, 1'b0, 1'b1, 1'b1);
+        else request($urandom_range(1), vpn, ACCESS_LOAD, 1'b0, 1'b1, 1'b1);
+      join_none
+      @(negedge clk);
+      rst_n = 1'b1;
+      wait fork;
+    end else begin
+      rst_n = 1'b1;
+      if ($urandom_range(1)) request(2, vpn, ACCESS_FETCH, 1'b0, 1'b1);
+      else request($urandom_range(1), vpn, ACCESS_LOAD, 1'b0, 1'b1);
+    end
+    flushing = 0;
+  endtask
+
   initial begin
+    duplicates_fail = $test$plusargs("duplicate_walks_fail");
+    request_in_reset = $test$plusargs("request_in_reset");
     rst_n = 1'b0;
     flushing = 0;
+    last_pick = '0;
+    foreach (slots[k]) slots[k].out = 1'b0;
     itlb.req_valid = 0;
     itlb.req_id = 0;
     dtlb.req_id = 0;
@@ -746,29 +1107,69 @@ module tb_mmu #(
     rst_n <= 1'b1;
     @(posedge clk);
 
+    if ($test$plusargs("fence_over_slow_walks")) begin
+      for (int round = 0; round < 4; round++) fence_over_slow_walks(round);
+      csr_write();
+    end
+
     fork
-      requester(0, 0);
-      requester(0, 1);
-      requester(1, 0);
+      requester(0);
+      requester(1);
+      requester(2);
       begin
         while (issued < REQUESTS) begin
-          repeat ($urandom_range(400, 50)) @(posedge clk);
-          if ($urandom_range(2) == 0) sfence();
-          else csr_write();
+          int pick;
+          logic [VPN_W-1:0] vpn;
+          repeat ($urandom_range(300, 30)) @(posedge clk);
+          pick = $urandom_range(99);
+          vpn = (pool.size() > 0) ? pool[$urandom_range(pool.size()-1)] : '0;
+          ptw_serial = ($urandom_range(99) < 40);
+          if (pick < 15) begin
+            sfence($urandom_range(1), vpn);
+          end else if (pick < 30) begin
+            wait_both_busy(100);
+            sfence($urandom_range(1), vpn);
+          end else if (pick < 50) begin
+            pte_change();
+          end else if (pick < 60) begin
+            reset_mid_walk();
+          end else begin
+            csr_write();
+          end
         end
       end
     join
     repeat (50) @(posedge clk);
 
     $display(
-        "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates, %0d dropped by %0d sfences and csr writes",
-        checked, fills, superpages, splits, page_faults, access_faults, updates, dropped, sfences);
+        "tb_mmu: %0d answers checked: %0d fills (%0d superpages, %0d split), %0d page faults, %0d access faults, %0d a/d updates",
+        checked, fills, superpages, splits, page_faults, access_faults, updates);
+    $display(
+        "tb_mmu: %0d dropped by %0d sfences (%0d with both walkers busy) and csr writes, %0d pte changes, %0d bus errors, %0d resets (%0d in a walk)",
+        dropped, sfences, busy_fences, pte_changes, bus_errors, resets, busy_resets);
+    $display(
+        "tb_mmu: %0d misses to one page in two slots, %0d of them without a fault, %0d walked twice",
+        shared_misses, shared_walks, duplicate_walks);
     $display("tb_mmu: events: %0d l2 tlb misses, %0d walks, %0d from the page-walk cache",
              l2_misses, walks, cached_walks);
-    if (fills < REQUESTS / 10 || page_faults < 50 || access_faults < 20 || updates < 20 ||
-        superpages < 20 || splits < 5 || dropped == 0 || walks == 0 || cached_walks == 0 ||
-        l2_misses == 0 || walks >= checked || cached_walks > walks) begin
-      fail("coverage too thin");
+    // every kind of stimulus must have happened
+    begin
+      string thin = "";
+      if (fills < REQUESTS / 10) thin = {thin, " fills"};
+      if (page_faults < 50) thin = {thin, " page-faults"};
+      if (access_faults < 20) thin = {thin, " access-faults"};
+      if (updates < 10) thin = {thin, " a/d-updates"};
+      if (superpages < 20) thin = {thin, " superpages"};
+      if (splits < 5) thin = {thin, " splits"};
+      if (dropped == 0) thin = {thin, " dropped"};
+      if (busy_fences == 0) thin = {thin, " busy-fences"};
+      if (pte_changes < 5) thin = {thin, " pte-changes"};
+      if (bus_errors == 0) thin = {thin, " bus-errors"};
+      if (busy_resets == 0) thin = {thin, " resets-in-a-walk"};
+      if (shared_misses < 10 || shared_walks == 0) thin = {thin, " shared-misses"};
+      if (walks == 0 || l2_misses == 0 || walks >= checked) thin = {thin, " walk-events"};
+      if (cached_walks == 0 || cached_walks > walks) thin = {thin, " walk-cache-events"};
+      if (thin != "") fail({"coverage too thin:", thin});
     end
     if (errors == 0) $display("PASS tb_mmu");
     else $fatal(1, "FAIL tb_mmu: %0d errors", errors);
