@@ -7,6 +7,7 @@ rtl/common/dgf_ram_1r1w.sv
 rtl/common/dgf_clock_gate.sv
 rtl/common/dgf_sync.sv
 rtl/common/dgf_fifo.sv
+rtl/common/dgf_srt_digit.sv
 rtl/if/dgf_axi_if.sv
 rtl/if/dgf_branch_if.sv
 rtl/if/dgf_buserr_if.sv

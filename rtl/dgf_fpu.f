@@ -7,6 +7,7 @@ rtl/if/dgf_csr_if.sv
 rtl/if/dgf_branch_if.sv
 rtl/if/dgf_flush_if.sv
 rtl/fpu/dgf_fpu_pkg.sv
+rtl/common/dgf_srt_digit.sv
 rtl/fpu/dgf_fpu_round.sv
 rtl/fpu/dgf_fpu_fma.sv
 rtl/fpu/dgf_fpu_div.sv

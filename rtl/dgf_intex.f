@@ -6,6 +6,7 @@ rtl/if/dgf_branch_if.sv
 rtl/if/dgf_csr_access_if.sv
 rtl/if/dgf_wakeup_if.sv
 rtl/if/dgf_flush_if.sv
+rtl/common/dgf_srt_digit.sv
 rtl/intex/dgf_intex_adder.sv
 rtl/intex/dgf_intex_alu.sv
 rtl/intex/dgf_intex_branch.sv
