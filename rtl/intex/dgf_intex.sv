@@ -373,20 +373,20 @@ module dgf_intex
   logic  div_alive;
 
   assign mul_alive = mul_valid && !dies(mul_uop.brmask, kill_mask, flush.valid);
-  assign div_alive = div_write;
+  assign div_alive = div_write && !dies(div_uop.brmask, kill_mask, flush.valid);
 
+  // the data is picked by the writers' own valids, so a kill gates only the valid
   always_comb begin
-    shared_valid = 1'b0;
+    shared_valid = wb_fp1_int.valid;
     shared_pdst  = wb_fp1_int.pdst;
     shared_data  = wb_fp1_int.data;
-    if (wb_fp1_int.valid) shared_valid = 1'b1;
-    if (mul_alive) begin
-      shared_valid = mul_uop.pdst_valid && !mul_uop.pdst_fp;
+    if (mul_valid) begin
+      shared_valid = mul_alive && mul_uop.pdst_valid && !mul_uop.pdst_fp;
       shared_pdst  = mul_uop.pdst;
       shared_data  = mul_result;
     end
-    if (div_alive) begin
-      shared_valid = div_uop.pdst_valid && !div_uop.pdst_fp;
+    if (div_write) begin
+      shared_valid = div_alive && div_uop.pdst_valid && !div_uop.pdst_fp;
       shared_pdst  = div_uop.pdst;
       shared_data  = div_result;
     end

@@ -25,12 +25,15 @@ module dgf_intex_div
     output xlen_t write_data
 );
 
-  localparam int Digit = 4;
-  localparam int Digits = XLEN / Digit;
+  // residual: two's complement, two bits above 4 x the divisor and five below the dividend
+  localparam int FracW = 5;
+  localparam int RemW = XLEN + 3 + FracW;
   localparam int CountW = 5;
-  localparam int RemW = XLEN + Digit;
-  localparam int Multiples = (1 << Digit) - 1;
-  localparam int Odds = 1 << (Digit - 1);
+  localparam int LeadW = 7;
+  localparam int EstimateW = 8;
+  localparam int EstimateTop = RemW - 3;
+  localparam int IndexW = 4;
+  localparam int Candidates = 5;
   // a grant comes six cycles before the write
   localparam int WriteDelay = 5;
   localparam int RequestAhead = 4;
@@ -40,33 +43,40 @@ module dgf_intex_div
     DIV_PREP,
     DIV_SETUP,
     DIV_ITER,
-    DIV_FINISH,
+    DIV_REM,
+    DIV_FIX,
     DIV_DONE
   } state_e;
 
   typedef logic [RemW-1:0] rem_t;
+  typedef logic signed [2:0] digit_t;
+  typedef logic signed [EstimateW-1:0] estimate_t;
 
-  state_e state_q;
-  uop_t uop_q;
-  md_op_e op_q;
-  xlen_t a_q;
-  xlen_t b_q;
-  xlen_t dividend_q;
-  xlen_t dividend_in_q;
-  logic negate_quotient_q;
-  logic negate_remainder_q;
-  logic by_zero_q;
-  logic word_q;
-  logic remainder_q;
-  rem_t [Odds-1:0] odd_q;
-  xlen_t partial_q;
-  xlen_t quotient_q;
-  logic [CountW-1:0] count_q;
-  xlen_t result_q;
-  logic granted_q;
-  logic [2:0] timer_q;
+  state_e              state_q;
+  uop_t                uop_q;
+  md_op_e              op_q;
+  xlen_t               a_q;
+  xlen_t               b_q;
+  xlen_t               dividend_in_q;
+  logic                negate_quotient_q;
+  logic                negate_remainder_q;
+  logic                by_zero_q;
+  logic                short_q;
+  logic                word_q;
+  logic                remainder_q;
+  xlen_t               divisor_q;
+  logic   [ LeadW-1:0] lead_q;
+  rem_t                sum_q;
+  rem_t                carry_q;
+  xlen_t               quotient_q;
+  xlen_t               quotient_minus_q;
+  xlen_t               shifted_remainder_q;
+  logic   [CountW-1:0] count_q;
+  xlen_t               result_q;
+  logic                granted_q;
+  logic   [       2:0] timer_q;
 
-  md_op_e op_in;
+  md_op_e              op_in;
   assign op_in = md_op_e'(uop.f.op[3:0]);
 
   function automatic logic is_word(md_op_e op);
@@ -86,91 +96,208 @@ module dgf_intex_div
     return signed_op ? {{32{value[31]}}, value[31:0]} : {32'd0, value[31:0]};
   endfunction
 
+  function automatic logic [LeadW-1:0] leading_zeros(xlen_t value);
+    logic [LeadW-1:0] count;
+    count = LeadW'(XLEN);
+    for (int i = 0; i < XLEN; i++) begin
+      if (value[i]) count = LeadW'(XLEN - 1 - i);
+    end
+    return count;
+  endfunction
+
+  // leading bits of 4 x the residual, in units of 1/32 of the normalized divisor
+  function automatic estimate_t residual_estimate(estimate_t sum, estimate_t carry);
+    return sum + carry;
+  endfunction
+
+  // the subtrahend of one radix-4 step, inverted for a positive digit
+  function automatic rem_t digit_term(digit_t digit, rem_t divisor);
+    rem_t multiple;
+    case (digit)
+      3'sd2, -3'sd2: multiple = divisor << 1;
+      3'sd1, -3'sd1: multiple = divisor;
+      default: multiple = '0;
+    endcase
+    return (digit > 0) ? ~multiple : multiple;
+  endfunction
+
+  typedef struct packed {
+    rem_t sum_word;
+    rem_t carry_word;
+  } csa_t;
+
+  function automatic csa_t csa(rem_t x, rem_t y, rem_t z, logic carry_in);
+    logic [RemW-2:0] majority;
+    majority = (x[RemW-2:0] & y[RemW-2:0]) | (x[RemW-2:0] & z[RemW-2:0]) |
+        (y[RemW-2:0] & z[RemW-2:0]);
+    return '{sum_word: x ^ y ^ z, carry_word: {majority, carry_in}};
+  endfunction
+
   brmask_t kill_mask;
   logic    dies;
   assign kill_mask = kill_valid ? brmask_t'(1) << kill_tag : '0;
   assign dies = flush || |(uop_q.brmask & kill_mask);
 
-  // setup: digits of the dividend and the divisor multiples
-  logic  [CountW-1:0] digits;
-  xlen_t              aligned;
-  rem_t  [  Odds-1:0] odd;
+  // setup: normalize both magnitudes and count the quotient digits
+  logic        [ LeadW-1:0] lead_a;
+  logic        [ LeadW-1:0] lead_b;
+  logic signed [   LeadW:0] span;
+  logic signed [   LeadW:0] span_rounded;
+  logic                     setup_short;
+  logic        [CountW-1:0] setup_count;
+  xlen_t                    normalized_a;
+  rem_t                     setup_sum;
 
   always_comb begin
-    rem_t d;
-    digits = CountW'(1);
-    for (int i = 0; i < Digits; i++) begin
-      if (|a_q[i*Digit+:Digit]) digits = CountW'(i + 1);
-    end
-    aligned = a_q << ((Digits - 32'(digits)) * Digit);
-    d = rem_t'(b_q);
-    odd[0] = d;
-    odd[1] = (d << 1) + d;
-    odd[2] = (d << 2) + d;
-    odd[3] = (d << 3) - d;
-    odd[4] = (d << 3) + d;
-    odd[5] = (d << 3) + (d << 1) + d;
-    odd[6] = (d << 3) + (d << 2) + d;
-    odd[7] = (d << 4) - d;
+    lead_a = leading_zeros(a_q);
+    lead_b = leading_zeros(b_q);
+    span = $signed({1'b0, lead_b}) - $signed({1'b0, lead_a});
+    span_rounded = span + (LeadW + 1)'(5);
+    setup_short = span < 0;
+    setup_count = setup_short ? CountW'(1) : CountW'(span_rounded >>> 2);
+    normalized_a = a_q << lead_a;
+    setup_sum = rem_t'(normalized_a) << span_rounded[1:0];
   end
 
-  // one radix-16 digit a cycle, every candidate compared at once
-  rem_t shifted;
-  assign shifted = {partial_q, dividend_q[XLEN-1-:Digit]};
-  logic [Multiples:1] fits;
-  logic [  Digit-1:0] digit;
-  // its top digit is always zero once the digit is chosen
-  /* verilator lint_off UNUSEDSIGNAL */
-  rem_t               next_partial;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // two overlapped radix-4 steps a cycle: the second digit is chosen for every possible
+  // first digit while the first one is selected
+  rem_t divisor_scaled;
+  logic [IndexW-1:0] index;
+  digit_t first_digit;
+  digit_t second_digit;
+  digit_t [Candidates-1:0] second_candidate;
+  csa_t first;
+  csa_t second;
 
-  rem_t [Multiples:1] difference;
+  assign divisor_scaled = rem_t'(divisor_q) << FracW;
+  assign index = divisor_q[XLEN-2-:IndexW];
 
-  // even multiples are shifted odd ones
-  for (genvar m = 1; m <= Multiples; m++) begin : g_candidate
-    localparam int Shift = (m % 8 == 0) ? 3 : (m % 4 == 0) ? 2 : (m % 2 == 0) ? 1 : 0;
-    localparam int Odd = m >> Shift;
-    rem_t multiple;
-    logic borrow_free;
-    assign multiple = odd_q[Odd>>1] << Shift;
-    dgf_intex_adder #(
-        .WIDTH (RemW),
-        .CHUNKS(4)
-    ) u_subtract (
-        .a        (shifted),
-        .b        (~multiple),
-        .carry_in (1'b1),
-        .sum      (difference[m]),
-        .carry_out(borrow_free)
+  dgf_srt_digit u_first (
+      .estimate(residual_estimate(sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW])),
+      .index   (index),
+      .digit   (first_digit)
+  );
+
+  for (genvar c = 0; c < Candidates; c++) begin : g_candidate
+    localparam digit_t Guess = digit_t'(c - 2);
+    // a guess needs only the leading bits of its residual
+    /* verilator lint_off UNUSEDSIGNAL */
+    rem_t guess_term;
+    csa_t guess;
+    /* verilator lint_on UNUSEDSIGNAL */
+    estimate_t guess_estimate;
+    assign guess_term = digit_term(Guess, divisor_scaled);
+    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
+    assign guess_estimate = residual_estimate(
+        guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
     );
-    assign fits[m] = borrow_free;
+    dgf_srt_digit u_second (
+        .estimate(guess_estimate),
+        .index(index),
+        .digit(second_candidate[c])
+    );
   end
 
-  // fits is a thermometer code, so the digit is its population and the
-  // new remainder an and-or of one-hot picks rather than a priority chain
   always_comb begin
-    logic [Multiples:1] pick;
-    digit = '0;
-    next_partial = (!fits[1]) ? shifted : '0;
-    for (int m = 1; m <= Multiples; m++) begin
-      pick[m] = fits[m] && (m == Multiples || !fits[(m%Multiples)+1]);
-      digit |= pick[m] ? Digit'(m) : '0;
-      next_partial |= pick[m] ? difference[m] : '0;
-    end
+    rem_t first_term;
+    rem_t second_term;
+    logic [2:0] pick;
+    first_term = digit_term(first_digit, divisor_scaled);
+    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
+    pick = first_digit + 3'sd2;
+    second_digit = second_candidate[pick];
+    second_term = digit_term(second_digit, divisor_scaled);
+    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
   end
 
-  // finish: signs and the cases the specification fixes
-  xlen_t finished;
+  // quotient digits converted on the fly, keeping the quotient and the quotient less one
+  xlen_t next_quotient;
+  xlen_t next_quotient_minus;
+
   always_comb begin
     xlen_t quotient;
-    xlen_t remainder;
-    quotient  = negate_quotient_q ? -quotient_q : quotient_q;
-    remainder = negate_remainder_q ? -partial_q : partial_q;
-    if (by_zero_q) begin
-      quotient  = '1;
-      remainder = dividend_in_q;
+    xlen_t quotient_minus;
+    digit_t [1:0] digits;
+    quotient = quotient_q;
+    quotient_minus = quotient_minus_q;
+    digits = {first_digit, second_digit};
+    // the low two bits of a digit and of the digit less one are the same modulo 4 on
+    // either branch
+    for (int step = 1; step >= 0; step--) begin
+      xlen_t plain;
+      xlen_t borrowed;
+      logic [1:0] less;
+      plain = quotient << 2;
+      borrowed = quotient_minus << 2;
+      less = digits[step][1:0] - 2'd1;
+      quotient = ((digits[step] >= 0) ? plain : borrowed) | xlen_t'(digits[step][1:0]);
+      quotient_minus = ((digits[step] > 0) ? plain : borrowed) | xlen_t'(less);
     end
-    finished = remainder_q ? remainder : quotient;
+    next_quotient = quotient;
+    next_quotient_minus = quotient_minus;
+  end
+
+  // rem: a negative residual takes the quotient less one and the divisor added back
+  rem_t residual;
+  csa_t restore;
+  // the restored residual is below the divisor, so its top bits are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  rem_t restored;
+  logic residual_carry;
+  logic restored_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign restore = csa(sum_q, carry_q, divisor_scaled, 1'b0);
+
+  dgf_intex_adder #(
+      .WIDTH (RemW),
+      .CHUNKS(6)
+  ) u_residual (
+      .a        (sum_q),
+      .b        (carry_q),
+      .carry_in (1'b0),
+      .sum      (residual),
+      .carry_out(residual_carry)
+  );
+
+  dgf_intex_adder #(
+      .WIDTH (RemW),
+      .CHUNKS(6)
+  ) u_restored (
+      .a        (restore.sum_word),
+      .b        (restore.carry_word),
+      .carry_in (1'b0),
+      .sum      (restored),
+      .carry_out(restored_carry)
+  );
+
+  // fix: undo the normalization and the signs, and the cases the specification fixes
+  xlen_t magnitude;
+  xlen_t negated;
+  logic  negate;
+  xlen_t finished;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  negated_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign magnitude = remainder_q ? (shifted_remainder_q >> lead_q) : quotient_q;
+  assign negate = remainder_q ? negate_remainder_q : negate_quotient_q;
+
+  dgf_intex_adder #(
+      .WIDTH (XLEN),
+      .CHUNKS(4)
+  ) u_negate (
+      .a        (~magnitude),
+      .b        ('0),
+      .carry_in (1'b1),
+      .sum      (negated),
+      .carry_out(negated_carry)
+  );
+
+  always_comb begin
+    finished = negate ? negated : magnitude;
+    if (by_zero_q) finished = remainder_q ? dividend_in_q : '1;
+    else if (short_q) finished = remainder_q ? dividend_in_q : '0;
     if (word_q) finished = {{32{finished[31]}}, finished[31:0]};
   end
 
@@ -186,11 +313,12 @@ module dgf_intex_div
       granted_q <= 1'b0;
     end else begin
       case (state_q)
-        DIV_PREP: state_q <= DIV_SETUP;
+        DIV_PREP:  state_q <= DIV_SETUP;
         DIV_SETUP: state_q <= DIV_ITER;
-        DIV_ITER: if (count_q == CountW'(1)) state_q <= DIV_FINISH;
-        DIV_FINISH: state_q <= DIV_DONE;
-        default: ;
+        DIV_ITER:  if (count_q == CountW'(1)) state_q <= DIV_REM;
+        DIV_REM:   state_q <= DIV_FIX;
+        DIV_FIX:   state_q <= DIV_DONE;
+        default:   ;
       endcase
       if (request && grant) granted_q <= 1'b1;
       if (write_valid) begin
@@ -219,20 +347,32 @@ module dgf_intex_div
         if (is_signed(op_q) && b_q[XLEN-1]) b_q <= -b_q;
       end
       DIV_SETUP: begin
-        odd_q <= odd;
-        dividend_q <= aligned;
-        count_q <= digits;
-        partial_q <= '0;
+        short_q <= setup_short;
+        count_q <= setup_count;
+        divisor_q <= b_q << lead_b;
+        lead_q <= lead_b;
+        sum_q <= setup_sum;
+        carry_q <= '0;
         quotient_q <= '0;
+        quotient_minus_q <= '0;
       end
       DIV_ITER: begin
-        // the new remainder is below the divisor, so it fits 64 bits
-        partial_q <= next_partial[XLEN-1:0];
-        quotient_q <= {quotient_q[XLEN-Digit-1:0], digit};
-        dividend_q <= dividend_q << Digit;
+        sum_q <= second.sum_word;
+        carry_q <= second.carry_word;
+        quotient_q <= next_quotient;
+        quotient_minus_q <= next_quotient_minus;
         count_q <= count_q - CountW'(1);
       end
-      DIV_FINISH: result_q <= finished;
+      DIV_REM: begin
+        // the corrected residual is the remainder shifted by the divisor's normalization
+        if (residual[RemW-1]) begin
+          quotient_q <= quotient_minus_q;
+          shifted_remainder_q <= restored[FracW+:XLEN];
+        end else begin
+          shifted_remainder_q <= residual[FracW+:XLEN];
+        end
+      end
+      DIV_FIX: result_q <= finished;
       default: ;
     endcase
     if (state_q == DIV_IDLE) uop_q.brmask <= clear_tag(uop.brmask, clear_valid, clear_tag_in);
@@ -243,9 +383,10 @@ module dgf_intex_div
 
   assign busy = state_q != DIV_IDLE;
   assign request = !granted_q && ((state_q == DIV_ITER && count_q <= CountW'(RequestAhead)) ||
-      state_q == DIV_FINISH || state_q == DIV_DONE);
+      state_q == DIV_REM || state_q == DIV_FIX || state_q == DIV_DONE);
   assign request_pdst = uop_q.pdst;
-  assign write_valid = granted_q && timer_q == '0 && state_q == DIV_DONE && !dies;
+  // a kill in the write cycle is applied by the caller, keeping it off the result path
+  assign write_valid = granted_q && timer_q == '0 && state_q == DIV_DONE;
   assign write_uop = uop_q;
   assign write_data = result_q;
 
