@@ -29,25 +29,45 @@ module dgf_fpu_div
     output fp_round_t present_value
 );
 
-  // residual: four integer and 56 fraction bits; root and quotient: one
-  // integer and 56 fraction bits
-  localparam int ResW = 60;
+  // residual: two's complement in units of 2^-58, so the last square-root term is whole.
+  // quotient and root: one integer and 56 fraction bits.
+  localparam int ResW = 62;
   localparam int Frac = 56;
   localparam int RootW = Frac + 1;
-  localparam int StepsPerCycle = 4;
+  localparam int EstimateW = 8;
+  localparam int EstimateTop = 58;
+  localparam int IndexW = 4;
+  localparam int Candidates = 5;
   localparam int CyclesD = 14;
   localparam int CyclesS = 7;
   localparam int SlotDelay = 4;
+  localparam int HalfW = ResW / 2;
 
   typedef enum logic [2:0] {
     DIV_IDLE,
     DIV_PREP,
+    DIV_INIT,
     DIV_ITER,
     DIV_REM,
     DIV_FIX,
     DIV_NORM,
     DIV_DONE
   } div_state_e;
+
+  typedef logic [ResW-1:0] res_t;
+  typedef logic [RootW-1:0] root_t;
+  typedef logic signed [2:0] digit_t;
+  typedef logic signed [EstimateW-1:0] estimate_t;
+
+  typedef struct packed {
+    res_t sum_word;
+    res_t carry_word;
+  } csa_t;
+
+  typedef struct packed {
+    root_t root;
+    root_t root_minus;
+  } root_pair_t;
 
   div_state_e state_q;
   fpu_tag_t tag_q;
@@ -59,20 +79,25 @@ module dgf_fpu_div
   fp_fmt_e fmt_q;
   logic [2:0] rm_q;
   fp_value_t a_q;
-  // the sign of the divisor is folded into sign_q at the start
+  // only the significand of the divisor is kept once the signs are folded
   /* verilator lint_off UNUSEDSIGNAL */
   fp_value_t b_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic sign_q;
   fp_exp_t exp_q;
+  logic odd_q;
 
-  logic [ResW-1:0] sum_q;
-  logic [ResW-1:0] carry_q;
-  logic [ResW-1:0] divisor_q;
-  logic [RootW-1:0] root_q;
-  logic [RootW-1:0] root_minus_q;
-  logic [RootW-1:0] mask_q;
-  logic [ResW-1:0] residual_q;
+  res_t sum_q;
+  res_t carry_q;
+  res_t divisor_q;
+  root_t root_q;
+  root_t root_minus_q;
+  root_t mask_q;
+  logic first_q;
+  digit_t first_root_digit_q;
+  logic low_carry_q;
+  logic zero_q;
+  logic corrected_zero_q;
   logic sticky_q;
   fp_round_t result_q;
 
@@ -94,6 +119,69 @@ module dgf_fpu_div
   assign present = state_q == DIV_DONE && granted_q && slot_count_q == '0 && !killed;
   assign present_tag = tag_cleared(tag_q, kill);
   assign present_value = result_q;
+
+  function automatic csa_t csa(res_t x, res_t y, res_t z, logic carry_in);
+    logic [ResW-2:0] majority;
+    majority = (x[ResW-2:0] & y[ResW-2:0]) | (x[ResW-2:0] & z[ResW-2:0]) |
+        (y[ResW-2:0] & z[ResW-2:0]);
+    return '{sum_word: x ^ y ^ z, carry_word: {majority, carry_in}};
+  endfunction
+
+  function automatic estimate_t residual_estimate(estimate_t sum, estimate_t carry);
+    return sum + carry;
+  endfunction
+
+  // the divisor bits that pick a digit: a root of exactly one counts as the top interval
+  function automatic logic [IndexW-1:0] root_index(root_t root);
+    return root[Frac] ? '1 : root[Frac-2-:IndexW];
+  endfunction
+
+  function automatic root_t digit_at(logic [1:0] value, root_t mask);
+    return ({RootW{value[1]}} & (mask << 1)) | ({RootW{value[0]}} & mask);
+  endfunction
+
+  // on-the-fly conversion of one digit into the root and the root less one unit
+  function automatic root_pair_t convert(digit_t digit, root_pair_t pair, root_t mask);
+    logic [1:0] less;
+    root_t plain;
+    root_t borrowed;
+    less = digit[1:0] - 2'd1;
+    plain = pair.root;
+    borrowed = pair.root_minus;
+    return
+    '{
+        root: ((digit >= 0) ? plain : borrowed) | digit_at(digit[1:0], mask),
+        root_minus: ((digit > 0) ? plain : borrowed) | digit_at(less, mask)
+    }
+    ;
+  endfunction
+
+  // the subtrahend of one radix-4 step, inverted for a positive digit. A root digit s
+  // takes s times the root plus s/2 units of the step.
+  function automatic res_t step_term(digit_t digit, logic sqrt, res_t divisor, root_pair_t pair,
+                                     root_t mask);
+    res_t multiple;
+    res_t root;
+    res_t root_minus;
+    res_t unit;
+    root = res_t'(pair.root);
+    root_minus = res_t'(pair.root_minus);
+    unit = res_t'(mask);
+    multiple = '0;
+    if (!sqrt) begin
+      if (digit == 3'sd2 || digit == -3'sd2) multiple = divisor << 1;
+      else if (digit != 3'sd0) multiple = divisor;
+    end else begin
+      case (digit)
+        3'sd1:   multiple = (root << 2) | (unit << 1);
+        3'sd2:   multiple = (root << 3) | (unit << 3);
+        -3'sd1:  multiple = (root_minus << 2) | (unit << 3) | (unit << 2) | (unit << 1);
+        -3'sd2:  multiple = (root_minus << 3) | (unit << 4) | (unit << 3);
+        default: multiple = '0;
+      endcase
+    end
+    return (digit > 0) ? ~multiple : multiple;
+  endfunction
 
   // prep: normalize the operands, catch the special cases
   fp_round_t prep_special;
@@ -143,84 +231,119 @@ module dgf_fpu_div
     end
   end
 
-  // four radix-2 srt steps a cycle on a carry-save residual, with on-the-fly
-  // conversion of the quotient or root digits
-  logic [ ResW-1:0] iter_sum;
-  logic [ ResW-1:0] iter_carry;
-  logic [RootW-1:0] iter_root;
-  logic [RootW-1:0] iter_root_minus;
-  logic [RootW-1:0] iter_mask;
+  // two overlapped radix-4 steps a cycle on a carry-save residual: the second digit is
+  // chosen for every possible first digit while the first one is selected
+  root_pair_t pair;
+  logic [IndexW-1:0] divisor_index;
+  estimate_t first_estimate;
+  digit_t table_digit;
+  digit_t first_digit;
+  digit_t second_digit;
+  digit_t [Candidates-1:0] second_candidate;
+  root_pair_t [Candidates-1:0] first_pair;
+  csa_t first;
+  csa_t second;
+  root_pair_t second_pair;
 
-  always_comb begin
-    logic [ ResW-1:0] sum;
-    logic [ ResW-1:0] carry;
-    logic [RootW-1:0] root;
-    logic [RootW-1:0] root_minus;
-    logic [RootW-1:0] mask;
-    sum = sum_q;
-    carry = carry_q;
-    root = root_q;
-    root_minus = root_minus_q;
-    mask = mask_q;
-    for (int step = 0; step < StepsPerCycle; step++) begin
-      logic [4:0] estimate;
-      logic plus;
-      logic minus;
-      logic [ResW-1:0] multiple;
-      logic [ResW-1:0] x;
-      logic [ResW-1:0] y;
-      logic [ResW-1:0] z;
-      estimate = sum[ResW-2-:5] + carry[ResW-2-:5];
-      plus = !estimate[4];
-      minus = estimate[4] && (estimate != 5'b11111);
-      if (!sqrt_q) multiple = divisor_q;
-      else if (plus) multiple = ResW'({root, 1'b0}) | ResW'({1'b0, mask});
-      else multiple = ResW'({root_minus, 1'b0}) | ResW'({1'b0, mask}) | ResW'({mask, 1'b0});
-      x = sum << 1;
-      y = carry << 1;
-      z = plus ? ~multiple : (minus ? multiple : '0);
-      sum = x ^ y ^ z;
-      carry = {
-        ((x[ResW-2:0] & y[ResW-2:0]) | (x[ResW-2:0] & z[ResW-2:0]) | (y[ResW-2:0] & z[ResW-2:0])),
-        plus
-      };
-      if (plus) begin
-        root_minus = root;
-        root = root | mask;
-      end else if (minus) begin
-        root = root_minus | mask;
-      end else begin
-        root_minus = root_minus | mask;
-      end
-      mask = mask >> 1;
-    end
-    iter_sum = sum;
-    iter_carry = carry;
-    iter_root = root;
-    iter_root_minus = root_minus;
-    iter_mask = mask;
+  assign pair = '{root: root_q, root_minus: root_minus_q};
+  assign divisor_index = divisor_q[Frac-:IndexW];
+  assign first_estimate = residual_estimate(
+      sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW]
+  );
+
+  dgf_srt_digit u_first (
+      .estimate(first_estimate),
+      .index   (sqrt_q ? root_index(root_q) : divisor_index),
+      .digit   (table_digit)
+  );
+
+  // the first root digit comes from the operand, because the table needs a root within a
+  // quarter of the result
+  assign first_digit = first_q ? first_root_digit_q : table_digit;
+
+  for (genvar c = 0; c < Candidates; c++) begin : g_candidate
+    localparam digit_t Guess = digit_t'(c - 2);
+    // a guess needs only the leading bits of its residual
+    /* verilator lint_off UNUSEDSIGNAL */
+    res_t guess_term;
+    csa_t guess;
+    /* verilator lint_on UNUSEDSIGNAL */
+    estimate_t guess_estimate;
+    assign guess_term = step_term(Guess, sqrt_q, divisor_q, pair, mask_q);
+    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
+    assign first_pair[c] = convert(Guess, pair, mask_q);
+    assign guess_estimate = residual_estimate(
+        guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
+    );
+    dgf_srt_digit u_second (
+        .estimate(guess_estimate),
+        .index(sqrt_q ? root_index(first_pair[c].root) : divisor_index),
+        .digit(second_candidate[c])
+    );
   end
 
-  // fix: a negative residual takes the lower root, and the corrected
-  // residual decides the sticky bit
-  logic [RootW-1:0] fix_root;
-  logic fix_sticky;
+  always_comb begin
+    root_pair_t chosen_pair;
+    res_t first_term;
+    res_t second_term;
+    case (first_digit)
+      -3'sd2: begin
+        second_digit = second_candidate[0];
+        chosen_pair  = first_pair[0];
+      end
+      -3'sd1: begin
+        second_digit = second_candidate[1];
+        chosen_pair  = first_pair[1];
+      end
+      3'sd1: begin
+        second_digit = second_candidate[3];
+        chosen_pair  = first_pair[3];
+      end
+      3'sd2: begin
+        second_digit = second_candidate[4];
+        chosen_pair  = first_pair[4];
+      end
+      default: begin
+        second_digit = second_candidate[2];
+        chosen_pair  = first_pair[2];
+      end
+    endcase
+    first_term = step_term(first_digit, sqrt_q, divisor_q, pair, mask_q);
+    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
+    second_term = step_term(second_digit, sqrt_q, divisor_q, chosen_pair, mask_q >> 2);
+    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
+    second_pair = convert(second_digit, chosen_pair, mask_q >> 2);
+  end
+
+  // init: a dividend below the divisor is halved rather than quartered, so every quotient
+  // lies in [1/4, 1/2)
+  logic smaller;
+  logic [5:0] root_top;
+  digit_t init_root_digit;
 
   always_comb begin
-    logic [ResW-1:0] correction;
-    logic [ResW-1:0] ulp;
-    logic corrected_zero;
-    ulp = (fmt_q == FMT_D) ? ResW'(1) : (ResW'(1) << 28);
-    correction = sqrt_q ? (ResW'({root_minus_q, 1'b0}) | ulp) : divisor_q;
-    // residual + correction is zero exactly when this holds, with no carry chain
-    corrected_zero = (residual_q ^ correction) == ((residual_q | correction) << 1);
-    if (residual_q[ResW-1]) begin
-      fix_root   = root_minus_q;
-      fix_sticky = !corrected_zero;
-    end else begin
-      fix_root   = root_q;
-      fix_sticky = residual_q != '0;
-    end
+    smaller  = a_q.mant < b_q.mant;
+    root_top = odd_q ? a_q.mant[MANT_W-1-:6] : {1'b0, a_q.mant[MANT_W-1-:5]};
+    if (root_top < 6'd25) init_root_digit = -3'sd2;
+    else if (root_top >= 6'd49) init_root_digit = 3'sd0;
+    else init_root_digit = -3'sd1;
+  end
+
+  // rem and fix: the sign of the final residual picks the root or the root less one, and
+  // the residual, corrected where negative, decides the sticky bit
+  logic [HalfW:0] low_sum;
+  logic [HalfW:0] high_sum;
+  res_t correction;
+  csa_t corrected;
+
+  always_comb begin
+    res_t unit;
+    unit = (fmt_q == FMT_D) ? res_t'(2) : (res_t'(1) << 29);
+    correction = sqrt_q ? ((res_t'(root_minus_q) << 2) | unit) : divisor_q;
+    corrected = csa(sum_q, carry_q, correction, 1'b0);
+    low_sum = {1'b0, sum_q[HalfW-1:0]} + {1'b0, carry_q[HalfW-1:0]};
+    high_sum = {1'b0, sum_q[ResW-1:HalfW]} + {1'b0, carry_q[ResW-1:HalfW]} +
+        (HalfW + 1)'(low_carry_q);
   end
 
   // norm: place the quotient and denormalize a tiny result
@@ -268,7 +391,8 @@ module dgf_fpu_div
       if (request && grant) granted_q <= 1'b1;
       case (state_q)
         DIV_IDLE: if (start) state_q <= DIV_PREP;
-        DIV_PREP: state_q <= prep_is_special ? DIV_DONE : DIV_ITER;
+        DIV_PREP: state_q <= prep_is_special ? DIV_DONE : DIV_INIT;
+        DIV_INIT: state_q <= DIV_ITER;
         DIV_ITER: if (count_q == 4'd1) state_q <= DIV_REM;
         DIV_REM:  state_q <= DIV_FIX;
         DIV_FIX:  state_q <= DIV_NORM;
@@ -303,34 +427,53 @@ module dgf_fpu_div
     case (state_q)
       DIV_PREP: begin
         exp_q <= prep_exp;
+        odd_q <= prep_odd;
         result_q <= prep_special;
+        a_q.mant <= prep_a_mant;
+        b_q.mant <= prep_b_mant;
+      end
+      DIV_INIT: begin
         count_q <= (fmt_q == FMT_D) ? 4'(CyclesD) : 4'(CyclesS);
-        mask_q <= RootW'(1) << (Frac - 1);
+        mask_q <= RootW'(1) << (Frac - 2);
+        carry_q <= '0;
+        root_minus_q <= '0;
+        first_q <= sqrt_q;
+        first_root_digit_q <= init_root_digit;
         if (sqrt_q) begin
-          // x/4 - 1 with x in [1, 4) by the parity of the exponent
-          sum_q <= (ResW'(prep_a_mant) << (prep_odd ? 3 : 2)) - (ResW'(1) << Frac);
+          // half of x - 1, with x = a/4 in [1/4, 1) by the parity of the exponent
+          sum_q <= (res_t'(a_q.mant) << (odd_q ? 4 : 3)) - (res_t'(1) << 57);
           divisor_q <= '0;
           root_q <= RootW'(1) << Frac;
         end else begin
-          sum_q <= ResW'(prep_a_mant) << 2;
-          divisor_q <= ResW'(prep_b_mant) << 3;
+          sum_q <= res_t'(a_q.mant) << (smaller ? 4 : 3);
+          divisor_q <= res_t'(b_q.mant) << 5;
           root_q <= '0;
+          exp_q <= exp_q + fp_exp_t'(!smaller);
         end
-        carry_q <= '0;
-        root_minus_q <= '0;
       end
       DIV_ITER: begin
-        sum_q <= iter_sum;
-        carry_q <= iter_carry;
-        root_q <= iter_root;
-        root_minus_q <= iter_root_minus;
-        mask_q <= iter_mask;
+        sum_q <= second.sum_word;
+        carry_q <= second.carry_word;
+        root_q <= second_pair.root;
+        root_minus_q <= second_pair.root_minus;
+        mask_q <= mask_q >> 4;
+        first_q <= 1'b0;
         count_q <= count_q - 4'd1;
       end
-      DIV_REM:  residual_q <= sum_q + carry_q;
+      DIV_REM: begin
+        low_carry_q <= low_sum[HalfW];
+        // a sum of zero shows as equal xor and shifted or, with no carry chain
+        zero_q <= (sum_q ^ carry_q) == ((sum_q | carry_q) << 1);
+        corrected_zero_q <= (corrected.sum_word ^ corrected.carry_word) ==
+            ((corrected.sum_word | corrected.carry_word) << 1);
+      end
       DIV_FIX: begin
-        root_q   <= fix_root;
-        sticky_q <= fix_sticky;
+        if (high_sum[HalfW-1]) begin
+          root_q   <= root_minus_q;
+          sticky_q <= !corrected_zero_q;
+        end else begin
+          sticky_q <= !zero_q;
+        end
       end
       DIV_NORM: result_q <= norm_result;
       default:  ;

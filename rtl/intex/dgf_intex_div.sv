@@ -201,11 +201,15 @@ module dgf_intex_div
   always_comb begin
     rem_t first_term;
     rem_t second_term;
-    logic [2:0] pick;
     first_term = digit_term(first_digit, divisor_scaled);
     first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
-    pick = first_digit + 3'sd2;
-    second_digit = second_candidate[pick];
+    case (first_digit)
+      -3'sd2:  second_digit = second_candidate[0];
+      -3'sd1:  second_digit = second_candidate[1];
+      3'sd1:   second_digit = second_candidate[3];
+      3'sd2:   second_digit = second_candidate[4];
+      default: second_digit = second_candidate[2];
+    endcase
     second_term = digit_term(second_digit, divisor_scaled);
     second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
   end
