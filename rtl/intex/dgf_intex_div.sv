@@ -153,7 +153,7 @@ module dgf_intex_div
     lead_b = leading_zeros(b_q);
     span = $signed({1'b0, lead_b}) - $signed({1'b0, lead_a});
     span_rounded = span + (LeadW + 1)'(5);
-    setup_short = span < 0;
+    setup_short = span < 0 || by_zero_q;
     setup_count = setup_short ? CountW'(1) : CountW'(span_rounded >>> 2);
     normalized_a = a_q << lead_a;
     setup_sum = rem_t'(normalized_a) << span_rounded[1:0];

@@ -144,6 +144,28 @@ module tb_fpu;
   bit fp0_slot[int];
   int div_in_flight;
 
+  // divider latency: the first slot request comes six cycles before the earliest write
+  int div_issue_cycle;
+  int div_issue_index;
+  logic div_request_pending;
+  int div_latency_checks;
+
+  function automatic logic special_operand(xlen_t raw, fp_fmt_e fmt);
+    if (fmt == FMT_D) return raw[62:52] == '1 || raw[62:0] == '0;
+    if (raw[63:32] != '1) return 1'b1;
+    return raw[30:23] == '1 || raw[30:0] == '0;
+  endfunction
+
+  // the specification's latency from EX to the write with the slot granted at once
+  function automatic int expected_div_latency(vector_t v);
+    logic special;
+    special = special_operand(v.a, v.fmt);
+    if (v.op == FP_DIV) special = special || special_operand(v.b, v.fmt);
+    else special = special || (v.fmt == FMT_D ? v.a[63] : v.a[31]);
+    if (special) return 8;
+    return (v.fmt == FMT_D) ? 22 : 15;
+  endfunction
+
   function automatic logic short_op(vector_t v);
     return v.fu == FU_FMISC;
   endfunction
@@ -371,6 +393,8 @@ module tb_fpu;
     killed_count = 0;
     sent = 0;
     div_in_flight = 0;
+    div_request_pending = 1'b0;
+    div_latency_checks = 0;
     foreach (flight[r])
     flight[r] = '{live: 1'b0, killed: 1'b0, index: 0, due: 0, written: 1'b0, brmask: '0};
     if (!$value$plusargs("vectors=%s", path)) path = "build/unit/fpu/vectors.txt";
@@ -423,7 +447,12 @@ module tb_fpu;
           if (v.int_dest) fp1_int_slot[due] = 1'b1;
           else fp1_fp_slot[due] = 1'b1;
         end
-        if (v.fu == FU_FDIV) div_in_flight = 2;
+        if (v.fu == FU_FDIV) begin
+          div_in_flight = 2;
+          div_issue_cycle = cycle;
+          div_issue_index = position;
+          div_request_pending = 1'b1;
+        end
         issue(position, which);
         position++;
       end
@@ -436,6 +465,16 @@ module tb_fpu;
 
       // divider slot: grant most requests, reserving the write six cycles on
       #1;
+      if (wakeup.fp_div_request && div_request_pending) begin
+        div_request_pending = 1'b0;
+        div_latency_checks++;
+        checks++;
+        if (cycle - div_issue_cycle + 6 != expected_div_latency(vectors[div_issue_index])) begin
+          $error("divider latency %0d, expected %0d: %s", cycle - div_issue_cycle + 6,
+                 expected_div_latency(vectors[div_issue_index]), describe(div_issue_index));
+          errors++;
+        end
+      end
       wakeup.fp_div_grant = 1'b0;
       if (wakeup.fp_div_request && !fp1_fp_slot.exists(
               cycle + 6
@@ -472,6 +511,7 @@ module tb_fpu;
     repeat (30) @(posedge clk);
     $display("tb_fpu: %0d sent, %0d completed, %0d killed, %0d checks, %0d errors", sent,
              completed, killed_count, checks, errors);
+    $display("tb_fpu: %0d divider latencies checked", div_latency_checks);
     if (completed + killed_count != sent) begin
       $error("%0d micro-ops neither completed nor killed", sent - completed - killed_count);
       errors++;

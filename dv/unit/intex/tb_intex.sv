@@ -616,6 +616,30 @@ module tb_intex;
   // divider: one at a time; the write comes six cycles after the grant
   int div_latency_short;
   int div_latency_long;
+  bit grant_random = 1'b1;
+
+  function automatic int significant_bits(xlen_t value);
+    for (int i = XLEN - 1; i >= 0; i--) if (value[i]) return i + 1;
+    return 0;
+  endfunction
+
+  // the specification's latency with the slot granted at the first request
+  function automatic int expected_div_latency(md_op_e op, xlen_t a, xlen_t b);
+    logic word;
+    logic signed_op;
+    xlen_t x;
+    xlen_t y;
+    int quotient_bits;
+    word = op inside {MD_DIVW, MD_DIVUW, MD_REMW, MD_REMUW};
+    signed_op = op inside {MD_DIV, MD_REM, MD_DIVW, MD_REMW};
+    x = word ? (signed_op ? sext32(a[31:0]) : {32'd0, a[31:0]}) : a;
+    y = word ? (signed_op ? sext32(b[31:0]) : {32'd0, b[31:0]}) : b;
+    if (signed_op && x[XLEN-1]) x = -x;
+    if (signed_op && y[XLEN-1]) y = -y;
+    if (y == 0 || significant_bits(x) < significant_bits(y)) return 9;
+    quotient_bits = significant_bits(x) - significant_bits(y) + 1;
+    return (6 + quotient_bits / 4 > 9) ? 6 + quotient_bits / 4 : 9;
+  endfunction
 
   task automatic run_div(md_op_e op, xlen_t a, xlen_t b, output int latency);
     uop_t u;
@@ -636,7 +660,7 @@ module tb_intex;
     cycle = 1;
     grant_cycle = -1;
     while (!wb_shared.valid) begin
-      grant_enable = $urandom_range(0, 3) != 0;
+      grant_enable = !grant_random || $urandom_range(0, 3) != 0;
       #1;
       if (wakeup.int_div_request && wakeup.int_div_grant) begin
         grant_cycle = cycle;
@@ -681,9 +705,23 @@ module tb_intex;
       run_div(dops[$urandom_range(0, 7)], corner(), corner(), latency);
     end
     // early exit: a short dividend finishes sooner than a full-width one
-    grant_enable = 1'b1;
+    grant_random = 1'b0;
     run_div(MD_DIVU, 64'd100, 64'd7, div_latency_short);
     run_div(MD_DIVU, 64'hffff_ffff_ffff_fff0, 64'd7, div_latency_long);
+    // latency over operand lengths, every slot granted at once
+    for (int n = 0; n < 200; n++) begin
+      md_op_e op;
+      xlen_t  a;
+      xlen_t  b;
+      op = dops[$urandom_range(0, 7)];
+      a  = {$urandom, $urandom} >> $urandom_range(0, 63);
+      b  = {$urandom, $urandom} >> $urandom_range(0, 63);
+      if (n % 50 == 0) a = 64'h8000_0000_0000_0000 >> (n / 50);
+      run_div(op, a, b, latency);
+      expect_equal($sformatf("latency of %s %h %h", op.name(), a, b), xlen_t'(latency),
+                   xlen_t'(expected_div_latency(op, a, b)));
+    end
+    grant_random = 1'b1;
     $display("divide latency from EX to write: short %0d, full width %0d", div_latency_short,
              div_latency_long);
     checks++;
