@@ -1,0 +1,104 @@
+Dividers
+========
+
+The integer divider in dgf_intex and the FP divide and square-root unit in
+dgf_fpu are radix-16 SRT dividers. Each cycle runs two overlapped radix-4
+steps on a carry-save residual. A digit from -2 to 2 is chosen from eight
+leading bits of the residual and four bits of the divisor below its leading
+one, so no step waits for a carry-propagate add. While the first digit of a
+cycle is chosen, the second is chosen for each of the five possible first
+digits, and the first digit then picks one of them. Quotient and root digits
+are converted on the fly into the value and the value less one unit, so the
+final correction of a negative residual is a select.
+
+Each divider takes one operation at a time and holds its pipe busy until the
+result is written. Results return on a shared write port: the integer
+divider's on the integer port shared with the multiplier and FP1, and the FP
+divider's through FP1's rounding stage.
+
+Integer divide
+--------------
+
+The operands are sign- or zero-extended to 64 bits (the W forms from bit 31)
+and replaced by their magnitudes. Both magnitudes are then normalized, and
+the number of steps follows from the quotient length
+*q* = *n*\ :sub:`a` - *n*\ :sub:`b` + 1, where *n* is the count of
+significant bits of a magnitude. After the last step the remainder is the
+residual shifted back by the divisor's normalization, and the signs are
+applied. Division by zero and the overflow case of the most negative
+dividend divided by -1 give the results that the M extension specifies.
+
+.. list-table:: Integer divide latency, from EX to the write, with the write
+   slot granted at the first request
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Operation
+     - Cycles
+   * - DIV, DIVU, REM, REMU with *n*\ :sub:`a` ≥ *n*\ :sub:`b`
+     - max(9, 6 + floor(*q* / 4)), at most 22
+   * - DIVW, DIVUW, REMW, REMUW with *n*\ :sub:`a` ≥ *n*\ :sub:`b`
+     - max(9, 6 + floor(*q* / 4)), at most 14
+   * - Any divide with *n*\ :sub:`a` < *n*\ :sub:`b`, or by zero
+     - 9
+
+FP divide and square root
+-------------------------
+
+Subnormal operands are normalized first. A dividend significand below the
+divisor's is halved rather than quartered into the first residual, so every
+quotient lies in [1/4, 1/2) and needs no shift after the last step. The
+square root takes the operand scaled into [1/4, 1) by the parity of its
+exponent. Its first digit is taken from the operand's six leading bits,
+because the digit table needs a partial root within a quarter of the result;
+later digits use the partial root in place of the divisor. The sign of the
+final residual chooses between the result and the result less one unit, and
+a nonzero corrected residual sets the sticky bit. The shared rounding stage
+then applies the rounding mode and sets the flags as IEEE 754 specifies for
+every operand, including NaNs, infinities, zeros and subnormals.
+
+.. list-table:: FP divide and square-root latency, from EX to the write,
+   with the write slot granted at the first request
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Operation
+     - Steps
+     - Cycles
+   * - FDIV.S, FSQRT.S
+     - 14
+     - 15
+   * - FDIV.D, FSQRT.D
+     - 28
+     - 22
+   * - A NaN, infinite or zero operand, or a negative square-root operand
+     - none
+     - 8
+
+Write-port reservation
+----------------------
+
+A divider asks for its write slot six cycles before it can write and holds
+its request until the issue unit grants it. The issue unit reserves the slot
+so that no fixed-latency operation writes the same port in that cycle. After
+a grant the divider writes exactly six cycles later, unless a flush or a
+mispredicted branch that it depends on kills it first. A divider that is not
+granted keeps its result and asks again in the next cycle, so a late grant
+only delays the write.
+
+.. list-table:: Divider slot signals of ``dgf_wakeup_if``
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``int_div_request``, ``fp_div_request``
+     - to issue
+     - The divider will have its result within six cycles.
+   * - ``int_div_pdst``, ``fp_div_pdst``
+     - to issue
+     - Destination register of the operation that asks.
+   * - ``int_div_grant``, ``fp_div_grant``
+     - from issue
+     - The slot six cycles ahead is reserved.
