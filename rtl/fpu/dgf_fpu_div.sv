@@ -240,7 +240,8 @@ module dgf_fpu_div
   digit_t first_digit;
   digit_t second_digit;
   digit_t [Candidates-1:0] second_candidate;
-  root_pair_t [Candidates-1:0] first_pair;
+  logic [Candidates-1:0][IndexW-1:0] guess_index;
+  root_pair_t chosen_pair;
   csa_t first;
   csa_t second;
   root_pair_t second_pair;
@@ -271,43 +272,33 @@ module dgf_fpu_div
     estimate_t guess_estimate;
     assign guess_term = step_term(Guess, sqrt_q, divisor_q, pair, mask_q);
     assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
-    assign first_pair[c] = convert(Guess, pair, mask_q);
+    // only the leading bits of each guessed root are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    root_pair_t guess_pair;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign guess_pair = convert(Guess, pair, mask_q);
+    assign guess_index[c] = sqrt_q ? root_index(guess_pair.root) : divisor_index;
     assign guess_estimate = residual_estimate(
         guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
     );
     dgf_srt_digit u_second (
         .estimate(guess_estimate),
-        .index(sqrt_q ? root_index(first_pair[c].root) : divisor_index),
+        .index(guess_index[c]),
         .digit(second_candidate[c])
     );
   end
 
   always_comb begin
-    root_pair_t chosen_pair;
     res_t first_term;
     res_t second_term;
     case (first_digit)
-      -3'sd2: begin
-        second_digit = second_candidate[0];
-        chosen_pair  = first_pair[0];
-      end
-      -3'sd1: begin
-        second_digit = second_candidate[1];
-        chosen_pair  = first_pair[1];
-      end
-      3'sd1: begin
-        second_digit = second_candidate[3];
-        chosen_pair  = first_pair[3];
-      end
-      3'sd2: begin
-        second_digit = second_candidate[4];
-        chosen_pair  = first_pair[4];
-      end
-      default: begin
-        second_digit = second_candidate[2];
-        chosen_pair  = first_pair[2];
-      end
+      -3'sd2:  second_digit = second_candidate[0];
+      -3'sd1:  second_digit = second_candidate[1];
+      3'sd1:   second_digit = second_candidate[3];
+      3'sd2:   second_digit = second_candidate[4];
+      default: second_digit = second_candidate[2];
     endcase
+    chosen_pair = convert(first_digit, pair, mask_q);
     first_term = step_term(first_digit, sqrt_q, divisor_q, pair, mask_q);
     first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
     second_term = step_term(second_digit, sqrt_q, divisor_q, chosen_pair, mask_q >> 2);
