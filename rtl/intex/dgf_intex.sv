@@ -56,10 +56,15 @@ module dgf_intex
   assign bypass[IWB_LD]     = wb_ld.data;
   assign bypass[IWB_SHARED] = wb_shared.data;
 
+  // a flat and-or of one-hot selects, so the port decode does not sit in front of a mux tree
   function automatic xlen_t operand(logic take_bypass, logic [2:0] port, xlen_t value,
                                     xlen_t [NUM_INT_WB-1:0] results);
-    if (!take_bypass) return value;
-    return (port < 3'(NUM_INT_WB)) ? results[port] : '0;
+    xlen_t picked;
+    picked = take_bypass ? '0 : value;
+    for (int w = 0; w < NUM_INT_WB; w++) begin
+      picked |= (take_bypass && port == 3'(w)) ? results[w] : '0;
+    end
+    return picked;
   endfunction
 
   function automatic xlen_t immediate(logic [31:0] imm);
@@ -111,16 +116,15 @@ module dgf_intex
   logic   br_mispredict;
 
   dgf_intex_branch u_branch (
-      .uop           (ex_uop[AluBr]),
-      .a             (ex_a[AluBr]),
-      .b             (ex_b[AluBr]),
-      .compare_result(ex_result[AluBr]),
-      .taken         (br_taken),
-      .target        (br_target),
-      .target_full   (br_target_full),
-      .link          (br_link),
-      .redirect_pc   (br_redirect),
-      .mispredict    (br_mispredict)
+      .uop        (ex_uop[AluBr]),
+      .a          (ex_a[AluBr]),
+      .b          (ex_b[AluBr]),
+      .taken      (br_taken),
+      .target     (br_target),
+      .target_full(br_target_full),
+      .link       (br_link),
+      .redirect_pc(br_redirect),
+      .mispredict (br_mispredict)
   );
 
   // csr access: the read is asked in EX and answered the next cycle, when

@@ -20,12 +20,17 @@ module dgf_intex_mul
     output xlen_t result
 );
 
-  localparam int Chunk = 16;
-  localparam int Chunks = XLEN / Chunk;
-  localparam int RowW = XLEN + Chunk;
+  // a is cut into 16-bit chunks and b into 8-bit ones, so each stage-1 product is 16x8
+  localparam int ChunkA = 16;
+  localparam int ChunkB = 8;
+  localparam int ChunksA = XLEN / ChunkA;
+  localparam int ChunksB = XLEN / ChunkB;
+  localparam int Halves = 2;
+  localparam int PerHalf = ChunksB / Halves;
+  localparam int HalfW = ChunkA + ChunkB * PerHalf;
 
-  typedef logic [2*Chunk-1:0] product_t;
-  typedef logic [RowW-1:0] row_t;
+  typedef logic [ChunkA+ChunkB-1:0] product_t;
+  typedef logic [HalfW-1:0] half_t;
   typedef logic [XLEN-1:0] correction_t;
 
   brmask_t kill_mask;
@@ -35,12 +40,12 @@ module dgf_intex_mul
     return flush_now || |(mask & kill);
   endfunction
 
-  // stage 1: sixteen 16x16 products and the signed correction
-  logic                              valid1_q;
-  uop_t                              uop1_q;
-  product_t [Chunks-1:0][Chunks-1:0] product1_q;
+  // stage 1: thirty-two 16x8 products and the signed correction
+  logic                                valid1_q;
+  uop_t                                uop1_q;
+  product_t [ChunksA-1:0][ChunksB-1:0] product1_q;
 
-  md_op_e                            op;
+  md_op_e                              op;
   assign op = md_op_e'(uop.f.op[3:0]);
 
   // the signed forms subtract the other operand from the high half for each
@@ -55,30 +60,81 @@ module dgf_intex_mul
     correction_a = (op == MD_MULH && b[XLEN-1]) ? a : '0;
   end
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < Chunks; i++) begin
-      for (int j = 0; j < Chunks; j++) begin
-        product1_q[i][j] <= a[i*Chunk+:Chunk] * b[j*Chunk+:Chunk];
-      end
+  // each product is its eight rows reduced by carry-save adders and then one carry-select
+  // add, because a plain product maps to a ripple array
+  typedef struct packed {
+    product_t sum_word;
+    product_t carry_word;
+  } csa_t;
+
+  function automatic csa_t csa(product_t x, product_t y, product_t z);
+    return '{sum_word: x ^ y ^ z, carry_word: ((x & y) | (x & z) | (y & z)) << 1};
+  endfunction
+
+  function automatic csa_t reduce_rows(logic [ChunkA-1:0] x, logic [ChunkB-1:0] y);
+    product_t [ChunkB-1:0] row;
+    csa_t first;
+    csa_t second;
+    csa_t third;
+    csa_t fourth;
+    csa_t fifth;
+    csa_t last;
+    for (int r = 0; r < ChunkB; r++) row[r] = y[r] ? product_t'(x) << r : '0;
+    first  = csa(row[0], row[1], row[2]);
+    second = csa(row[3], row[4], row[5]);
+    third  = csa(first.sum_word, first.carry_word, second.sum_word);
+    fourth = csa(second.carry_word, row[6], row[7]);
+    fifth  = csa(third.sum_word, third.carry_word, fourth.sum_word);
+    last   = csa(fifth.sum_word, fifth.carry_word, fourth.carry_word);
+    return last;
+  endfunction
+
+  product_t [ChunksA-1:0][ChunksB-1:0] product;
+
+  for (genvar i = 0; i < ChunksA; i++) begin : g_row
+    for (genvar j = 0; j < ChunksB; j++) begin : g_column
+      csa_t reduced;
+      assign reduced = reduce_rows(a[i*ChunkA+:ChunkA], b[j*ChunkB+:ChunkB]);
+      // the carry out is not needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      dgf_intex_adder #(
+          .WIDTH (ChunkA + ChunkB),
+          .CHUNKS(3)
+      ) u_product (
+          .a        (reduced.sum_word),
+          .b        (reduced.carry_word),
+          .carry_in (1'b0),
+          .sum      (product[i][j]),
+          .carry_out()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
     end
+  end
+
+  always_ff @(posedge clk) begin
+    product1_q <= product;
     correction1_b_q <= correction_b;
     correction1_a_q <= correction_a;
     uop1_q <= uop;
     uop1_q.brmask <= clear_tag(uop.brmask, clear_valid, clear_tag_in);
   end
 
-  // stage 2: one row per chunk of a
-  logic                     valid2_q;
-  uop_t                     uop2_q;
-  row_t        [Chunks-1:0] row2_q;
-  correction_t              correction2_q;
+  // stage 2: two half rows per chunk of a, each over four chunks of b
+  logic                                  valid2_q;
+  uop_t                                  uop2_q;
+  half_t       [ChunksA-1:0][Halves-1:0] half2_q;
+  correction_t                           correction2_q;
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < Chunks; i++) begin
-      row_t row;
-      row = '0;
-      for (int j = 0; j < Chunks; j++) row += row_t'(product1_q[i][j]) << (j * Chunk);
-      row2_q[i] <= row;
+    for (int i = 0; i < ChunksA; i++) begin
+      for (int h = 0; h < Halves; h++) begin
+        half_t half;
+        half = '0;
+        for (int j = 0; j < PerHalf; j++) begin
+          half += half_t'(product1_q[i][h*PerHalf+j]) << (j * ChunkB);
+        end
+        half2_q[i][h] <= half;
+      end
     end
     correction2_q <= correction1_b_q + correction1_a_q;
     uop2_q <= uop1_q;
@@ -95,7 +151,11 @@ module dgf_intex_mul
 
   always_comb begin
     full = '0;
-    for (int i = 0; i < Chunks; i++) full += (2 * XLEN)'(row2_q[i]) << (i * Chunk);
+    for (int i = 0; i < ChunksA; i++) begin
+      for (int h = 0; h < Halves; h++) begin
+        full += (2 * XLEN)'(half2_q[i][h]) << (i * ChunkA + h * PerHalf * ChunkB);
+      end
+    end
     high = full[2*XLEN-1:XLEN] - correction2_q;
     case (op2)
       MD_MUL:  picked = full[XLEN-1:0];
