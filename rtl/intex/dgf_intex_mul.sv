@@ -123,7 +123,8 @@ module dgf_intex_mul
   logic                                  valid2_q;
   uop_t                                  uop2_q;
   half_t       [ChunksA-1:0][Halves-1:0] half2_q;
-  correction_t                           correction2_q;
+  correction_t                           correction2_b_q;
+  correction_t                           correction2_a_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < ChunksA; i++) begin
@@ -136,31 +137,75 @@ module dgf_intex_mul
         half2_q[i][h] <= half;
       end
     end
-    correction2_q <= correction1_b_q + correction1_a_q;
+    correction2_b_q <= correction1_b_q;
+    correction2_a_q <= correction1_a_q;
     uop2_q <= uop1_q;
     uop2_q.brmask <= clear_tag(uop1_q.brmask, clear_valid, clear_tag_in);
   end
 
-  // stage 3: sum the rows and pick the half
-  logic   [2*XLEN-1:0] full;
-  xlen_t               high;
-  xlen_t               picked;
-  md_op_e              op2;
+  // stage 3: sum the half rows and the negated corrections in carry-save form, then one
+  // carry-select add, and pick the half
+  localparam int Terms = ChunksA * Halves + 3;
+
+  typedef logic [2*XLEN-1:0] wide_t;
+
+  typedef struct packed {
+    wide_t sum_word;
+    wide_t carry_word;
+  } wide_csa_t;
+
+  function automatic wide_csa_t wide_csa(wide_t x, wide_t y, wide_t z);
+    return '{sum_word: x ^ y ^ z, carry_word: ((x & y) | (x & z) | (y & z)) << 1};
+  endfunction
+
+  wide_t [Terms-1:0] term;
+  wide_csa_t [8:0] level;
+  wide_t full;
+  xlen_t picked;
+  md_op_e op2;
 
   assign op2 = md_op_e'(uop2_q.f.op[3:0]);
 
+  // each correction is subtracted from the high half as its complement plus one
   always_comb begin
-    full = '0;
     for (int i = 0; i < ChunksA; i++) begin
       for (int h = 0; h < Halves; h++) begin
-        full += (2 * XLEN)'(half2_q[i][h]) << (i * ChunkA + h * PerHalf * ChunkB);
+        term[i*Halves+h] = wide_t'(half2_q[i][h]) << (i * ChunkA + h * PerHalf * ChunkB);
       end
     end
-    high = full[2*XLEN-1:XLEN] - correction2_q;
+    term[Terms-3] = {~correction2_b_q, {XLEN{1'b0}}};
+    term[Terms-2] = {~correction2_a_q, {XLEN{1'b0}}};
+    term[Terms-1] = wide_t'(2) << XLEN;
+    level[0] = wide_csa(term[0], term[1], term[2]);
+    level[1] = wide_csa(term[3], term[4], term[5]);
+    level[2] = wide_csa(term[6], term[7], term[8]);
+    level[3] = wide_csa(level[0].sum_word, level[0].carry_word, level[1].sum_word);
+    level[4] = wide_csa(level[1].carry_word, level[2].sum_word, level[2].carry_word);
+    level[5] = wide_csa(level[3].sum_word, level[3].carry_word, level[4].sum_word);
+    level[6] = wide_csa(level[4].carry_word, term[9], term[10]);
+    level[7] = wide_csa(level[5].sum_word, level[5].carry_word, level[6].sum_word);
+    level[8] = wide_csa(level[7].sum_word, level[7].carry_word, level[6].carry_word);
+  end
+
+  // the carry out is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  dgf_intex_adder #(
+      .WIDTH (2 * XLEN),
+      .CHUNKS(8)
+  ) u_sum (
+      .a        (level[8].sum_word),
+      .b        (level[8].carry_word),
+      .carry_in (1'b0),
+      .sum      (full),
+      .carry_out()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
     case (op2)
       MD_MUL:  picked = full[XLEN-1:0];
       MD_MULW: picked = {{32{full[31]}}, full[31:0]};
-      default: picked = high;
+      default: picked = full[2*XLEN-1:XLEN];
     endcase
   end
 
