@@ -75,6 +75,18 @@ module dgf_rob_counters
     end
   end
 
+  // Each counter adds in two halves. The upper half takes a carry from the lower half's sum in
+  // the same cycle, chosen between its held and incremented values, so a read is exact.
+  localparam int HalfW = XLEN / 2;
+
+  function automatic xlen_t advance(xlen_t value, logic [3:0] amount);
+    logic [  HalfW:0] low_sum;
+    logic [HalfW-1:0] high_next;
+    low_sum   = {1'b0, value[HalfW-1:0]} + (HalfW + 1)'(amount);
+    high_next = value[XLEN-1:HalfW] + 1'b1;
+    return {low_sum[HalfW] ? high_next : value[XLEN-1:HalfW], low_sum[HalfW-1:0]};
+  endfunction
+
   logic write_counter;
 
   assign write_counter = write_valid && (write_addr[11:5] == 7'b1011_000);
@@ -86,16 +98,16 @@ module dgf_rob_counters
       hpm_counter <= '0;
     end else begin
       if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= write_data;
-      else if (!count_inhibit[0]) mcycle <= mcycle + 1'b1;
+      else if (!count_inhibit[0]) mcycle <= advance(mcycle, 4'd1);
 
       if (write_counter && (write_addr[4:0] == 5'd2)) minstret <= write_data;
-      else if (!count_inhibit[2]) minstret <= minstret + XLEN'(retired);
+      else if (!count_inhibit[2]) minstret <= advance(minstret, retired);
 
       for (int i = 0; i < NumHpm; i++) begin
         if (write_counter && (write_addr[4:0] == 5'(HpmFirst + i))) begin
           hpm_counter[i] <= write_data;
         end else if (!count_inhibit[HpmFirst+i] && hpm_count[i]) begin
-          hpm_counter[i] <= hpm_counter[i] + 1'b1;
+          hpm_counter[i] <= advance(hpm_counter[i], 4'd1);
         end
       end
     end
