@@ -15,6 +15,8 @@ bind dgf_issue dgf_issue_chk issue_checker (
     .ex_valid_d    (ex_valid_d),
     .sel_valid     (sel_valid),
     .sel_uop       (sel_uop),
+    .alubr_wake    (int_wake[WAKE_ALU0+2].valid),
+    .csr_wake      (int_wake[WAKE_CSR].valid),
     .head_valid    (commit.head_valid),
     .head          (commit.head),
     .flush_valid   (flush.valid),
@@ -25,12 +27,14 @@ bind dgf_issue dgf_issue_chk issue_checker (
 );
 
 bind dgf_issue_queue dgf_issue_queue_chk #(
+    .PIPE   (PIPE),
     .DEPTH  (DEPTH),
     .SELECTS(SELECTS)
 ) queue_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .write_valid  (write_valid),
+    .write_uop    (write_uop),
     .used         (used),
     .free         (free),
     .valid_q      (valid_q),

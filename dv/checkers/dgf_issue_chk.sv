@@ -22,6 +22,8 @@ module dgf_issue_chk
 
     input logic    [LANES-1:0] sel_valid,
     input uop_t    [LANES-1:0] sel_uop,
+    input logic                alubr_wake,
+    input logic                csr_wake,
     input logic                head_valid,
     input rob_id_t             head,
 
@@ -114,5 +116,9 @@ module dgf_issue_chk
       fp_div_grant && !fp_div_to_int |->
       !(sel_valid[LANE_MULDIV] && sel_uop[LANE_MULDIV].f.fu == FU_I2F))
   else $error("%m: conversion selected into the fp divider's write slot");
+
+  // the two share one wake slot in the queues
+  assert property (@(posedge clk) disable iff (!rst_n) !(alubr_wake && csr_wake))
+  else $error("%m: csr wake in the same cycle as an alu-br wake");
 
 endmodule

@@ -2,13 +2,15 @@ module dgf_issue_queue_chk
   import dgf_pkg::*;
   import dgf_issue_pkg::*;
 #(
-    parameter int DEPTH   = 8,
+    parameter pipe_e PIPE = PIPE_ALU0,
+    parameter int DEPTH = 8,
     parameter int SELECTS = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [QUEUE_WRITES-1:0] write_valid,
+    input uop_t [QUEUE_WRITES-1:0] write_uop,
     input logic [             3:0] used,
     input logic [             3:0] free,
 
@@ -45,6 +47,21 @@ module dgf_issue_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         select_valid[0] && select_valid[1] |-> select_index[0] != select_index[1])
     else $error("%m: one entry selected twice");
+  end
+
+  // every queue but st reads one register file, and keeps no file flag
+  for (genvar w = 0; w < QUEUE_WRITES; w++) begin : g_file
+    if (PIPE == PIPE_FP0 || PIPE == PIPE_FP1) begin : g_fp
+      assert property (@(posedge clk) disable iff (!rst_n) write_valid[w] |->
+          (!write_uop[w].psrc1_valid || write_uop[w].psrc1_fp) &&
+          (!write_uop[w].psrc2_valid || write_uop[w].psrc2_fp))
+      else $error("%m: integer source written into an fp queue");
+    end else if (PIPE != PIPE_ST) begin : g_int
+      assert property (@(posedge clk) disable iff (!rst_n) write_valid[w] |->
+          (!write_uop[w].psrc1_valid || !write_uop[w].psrc1_fp) &&
+          (!write_uop[w].psrc2_valid || !write_uop[w].psrc2_fp))
+      else $error("%m: fp source written into an integer queue");
+    end
   end
 
   // the age matrix orders every pair of live entries one way

@@ -97,12 +97,13 @@ module dgf_issue
   end
 
   // wakeups and cancels
-  wake_t   [  INT_WAKES-1:0] int_wake;
-  wake_t   [   FP_WAKES-1:0] fp_wake;
-  wake_t   [  INT_WAKES-1:0] int_wake_last;
-  wake_t   [   FP_WAKES-1:0] fp_wake_last;
-  cancel_t [INT_CANCELS-1:0] int_cancel;
-  cancel_t                   fp_cancel;
+  wake_t   [      INT_WAKES-1:0] int_wake;
+  wake_t   [       FP_WAKES-1:0] fp_wake;
+  wake_t   [QUEUE_INT_WAKES-1:0] queue_int_wake;
+  wake_t   [QUEUE_INT_WAKES-1:0] int_wake_last;
+  wake_t   [       FP_WAKES-1:0] fp_wake_last;
+  cancel_t [    INT_CANCELS-1:0] int_cancel;
+  cancel_t                       fp_cancel;
 
   function automatic logic cancel_hit(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
                                       cancel_t fc);
@@ -192,7 +193,7 @@ module dgf_issue
         .write_uop    (dispatch.uop[q]),
         .used         (dispatch.used[q]),
         .free         (dispatch.free[q]),
-        .int_wake     (int_wake),
+        .int_wake     (queue_int_wake),
         .fp_wake      (fp_wake),
         .int_wake_last(int_wake_last),
         .fp_wake_last (fp_wake_last),
@@ -585,6 +586,17 @@ module dgf_issue
     end
   end
 
+  // A csr in RF1 keeps alu-br from selecting, so its wake never meets
+  // alu-br's own and can take the same queue slot.
+  always_comb begin
+    queue_int_wake[WAKE_ALU0] = int_wake[WAKE_ALU0];
+    queue_int_wake[WAKE_ALU0+1] = int_wake[WAKE_ALU0+1];
+    queue_int_wake[WAKE_ALU0+2] = int_wake[WAKE_CSR].valid ? int_wake[WAKE_CSR] :
+        int_wake[WAKE_ALU0+2];
+    queue_int_wake[QUEUE_WAKE_SHARED] = int_wake[WAKE_SHARED];
+    queue_int_wake[QUEUE_WAKE_LD] = int_wake[WAKE_LD];
+  end
+
   // broadcast for rename and dispatch; single-cycle micro-ops are announced
   // from RF2, once they hold their read ports and have left the load shadow
   always_comb begin
@@ -634,7 +646,7 @@ module dgf_issue
       );
       replay_q <= wakeup.replay_announce && wakeup.replay_pdst_valid && !flush.valid;
       csr_bubble_q <= sel_valid[LANE_ALUBR] && sel_uop[LANE_ALUBR].f.fu == FU_CSR;
-      int_wake_last <= flush.valid ? '0 : int_wake;
+      int_wake_last <= flush.valid ? '0 : queue_int_wake;
       fp_wake_last <= flush.valid ? '0 : fp_wake;
     end
   end

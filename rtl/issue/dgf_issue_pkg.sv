@@ -29,6 +29,10 @@ package dgf_issue_pkg;
   localparam int WAKE_SHARED = 4;
   localparam int WAKE_LD = 5;
   localparam int FP_WAKES = 3;
+  // the queues see the csr wake in alu-br's slot
+  localparam int QUEUE_INT_WAKES = 5;
+  localparam int QUEUE_WAKE_SHARED = 3;
+  localparam int QUEUE_WAKE_LD = 4;
   localparam int INT_CANCELS = 4;
 
   // write-slot reservation: a result selected with latency 2 or 3 writes

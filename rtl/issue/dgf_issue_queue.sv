@@ -17,12 +17,12 @@ module dgf_issue_queue
     output logic [             3:0] used,
     output logic [             3:0] free,
 
-    input wake_t   [  INT_WAKES-1:0] int_wake,
-    input wake_t   [   FP_WAKES-1:0] fp_wake,
-    input wake_t   [  INT_WAKES-1:0] int_wake_last,
-    input wake_t   [   FP_WAKES-1:0] fp_wake_last,
-    input cancel_t [INT_CANCELS-1:0] int_cancel,
-    input cancel_t                   fp_cancel,
+    input wake_t   [QUEUE_INT_WAKES-1:0] int_wake,
+    input wake_t   [       FP_WAKES-1:0] fp_wake,
+    input wake_t   [QUEUE_INT_WAKES-1:0] int_wake_last,
+    input wake_t   [       FP_WAKES-1:0] fp_wake_last,
+    input cancel_t [    INT_CANCELS-1:0] int_cancel,
+    input cancel_t                       fp_cancel,
 
     input  logic    [SELECTS-1:0] select_block,
     input  logic                  head_valid,
@@ -147,6 +147,16 @@ module dgf_issue_queue
       t.psrc3_ready = 1'b1;
     end
     if (PIPE != PIPE_ST) t.part = UOP_MAIN;
+
+    // only the st queue holds sources of both files, so the others compare
+    // their sources with the wakes of one file alone
+    if (PIPE == PIPE_FP0 || PIPE == PIPE_FP1) begin
+      t.psrc1_fp = 1'b1;
+      t.psrc2_fp = 1'b1;
+    end else if (PIPE != PIPE_ST) begin
+      t.psrc1_fp = 1'b0;
+      t.psrc2_fp = 1'b0;
+    end
     t.pipe = PIPE;
     t.f.serialize = 1'b0;
     t.f.zero_idiom = 1'b0;
@@ -190,7 +200,7 @@ module dgf_issue_queue
 
   // source state
   function automatic src_state_t wake_src(src_state_t current, preg_t preg, logic is_fp,
-                                          logic [1:0] age, wake_t [INT_WAKES-1:0] iw,
+                                          logic [1:0] age, wake_t [QUEUE_INT_WAKES-1:0] iw,
                                           wake_t [FP_WAKES-1:0] fw);
     src_state_t next;
     next = current;
@@ -199,7 +209,7 @@ module dgf_issue_queue
         if (fw[w].valid && fw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: fw[w].port};
       end
     end else begin
-      for (int w = 0; w < INT_WAKES; w++) begin
+      for (int w = 0; w < QUEUE_INT_WAKES; w++) begin
         if (iw[w].valid && iw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: iw[w].port};
       end
     end
