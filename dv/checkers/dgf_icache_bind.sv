@@ -24,6 +24,8 @@ bind dgf_icache dgf_icache_chk icache_checker (
     .walking              (walking),
     .queue_count          (queue_count),
     .count_next           (count_next),
+    .head_ready           (head_ready_q),
+    .head_waiting         (queue[0].wait_on != '0),
     .f1_read              (f1_read),
     .fill_valid           (fill_valid),
     .install_read         (install_read),

@@ -31,6 +31,8 @@ module dgf_icache_chk
     input logic       walking,
     input logic [1:0] queue_count,
     input logic [1:0] count_next,
+    input logic       head_ready,
+    input logic       head_waiting,
     input logic       f1_read,
     input logic       fill_valid,
     input logic       install_read,
@@ -130,6 +132,10 @@ module dgf_icache_chk
   assert property (@(posedge clk) disable iff (!rst_n) (queue_count != '0) && !ftq_flush |->
       !ftq_ready)
   else $error("%m: new block taken past a waiting replay");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_ready == ((queue_count != '0) &&
+      !head_waiting))
+  else $error("%m: replay head ready flag disagrees with the queue");
 
   // coverage of the refill paths
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == '1);

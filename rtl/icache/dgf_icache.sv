@@ -25,6 +25,7 @@ module dgf_icache
   localparam logic [3:0] SatpSv39 = 4'd8;
   localparam logic [3:0] SatpSv48 = 4'd9;
   localparam int unsigned ReplayDepth = 2;
+  localparam int LookupCopies = 4;
 
   // a block waiting in the replay queue
   typedef struct packed {
@@ -74,6 +75,9 @@ module dgf_icache
   // replay queue
   replay_t [ReplayDepth-1:0] queue;
   logic [1:0] queue_count;
+  logic head_ready_q;
+  // copies of head_ready_q, each steering a share of the lookup address bits
+  (* keep *) logic [LookupCopies-1:0] lookup_select_q;
   logic queue_pop;
 
   // f1
@@ -83,6 +87,8 @@ module dgf_icache
   set_t f1_set;
   ftq_idx_t f1_ftq;
   logic f1_error;
+  logic [VPN_W-1:0] lookup_vpn;
+  logic lookup_stale;
   logic arrays_free;
   logic f1_read;
   logic translate;
@@ -185,8 +191,7 @@ module dgf_icache
   // f1: pick the block, read the arrays, look up the itlb
 
   // the replay pick uses registered state only, because the redirect arrives late
-  assign queue_pop = (queue_count != '0) && (queue[0].wait_on == '0) && !install_busy &&
-      !walking && !fence_hold;
+  assign queue_pop = head_ready_q && !install_busy && !walking && !fence_hold;
 
   // a redirect is taken unless a replay holds f1, and finds the arrays busy at worst
   assign ftq.ready = (ftq.flush && !queue_pop) ||
@@ -198,6 +203,19 @@ module dgf_icache
   assign f1_ftq = queue_pop ? queue[0].ftq : ftq.ftq;
   assign f1_error = queue_pop && queue[0].fault;
   assign f1_set = f1_pc.addr[LINE_OFFSET_W+:SET_W];
+
+  // The itlb looks up a ready replay head even while the refill or the walk holds it, because
+  // the pop itself settles too late for the lookup. A redirect taken in such a cycle was looked
+  // up at the wrong address, so its block retries from f2.
+  always_comb begin
+    lookup_vpn = ftq.pc.addr[VADDR_W-1:PAGE_OFFSET_W];
+    for (int c = 0; c < LookupCopies; c++) begin
+      for (int b = c; b < VPN_W; b += LookupCopies) begin
+        if (lookup_select_q[c]) lookup_vpn[b] = queue[0].pc.addr[PAGE_OFFSET_W+b];
+      end
+    end
+  end
+  assign lookup_stale = head_ready_q && !queue_pop;
 
   // a line written by a response this cycle takes the data arrays from f1
   assign arrays_free = !fill_valid && !install_busy && !walking;
@@ -218,8 +236,8 @@ module dgf_icache
       .sum          (csr.sum),
       .mxr          (csr.mxr),
       .satp_mode    (csr.satp_mode),
-      .lookup_valid (f1_valid && !f1_pc.invalid && !f1_error),
-      .lookup_vpn   (f1_pc.addr[VADDR_W-1:PAGE_OFFSET_W]),
+      .lookup_valid (f1_valid && !lookup_stale && !f1_pc.invalid && !f1_error),
+      .lookup_vpn   (lookup_vpn),
       .lookup_access(ACCESS_FETCH),
       .lookup_dirty (1'b0),
       .hit          (tlb_hit),
@@ -244,6 +262,9 @@ module dgf_icache
     end else if (tlb_page_fault) begin
       f1_cause = EXC_INSN_PAGE;
     end else if (!(tlb_hit && (tlb_access_fault || tlb_io))) begin
+      f1_fault = 1'b0;
+    end
+    if (lookup_stale) begin
       f1_fault = 1'b0;
     end
   end
@@ -343,7 +364,7 @@ module dgf_icache
   );
 
   always_ff @(posedge f2_clk) begin
-    f2_retry    <= !arrays_free;
+    f2_retry    <= !arrays_free || lookup_stale;
     f2_pc       <= f1_pc;
     f2_ftq      <= f1_ftq;
     f2_error    <= f1_error;
@@ -463,10 +484,16 @@ module dgf_icache
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_count <= '0;
+      head_ready_q <= 1'b0;
+      lookup_select_q <= '0;
     end else if (ftq.flush) begin
       queue_count <= '0;
+      head_ready_q <= 1'b0;
+      lookup_select_q <= '0;
     end else begin
       queue_count <= count_next;
+      head_ready_q <= (count_next != '0) && (queue_next[0].wait_on == '0);
+      lookup_select_q <= {LookupCopies{(count_next != '0) && (queue_next[0].wait_on == '0)}};
     end
   end
 
