@@ -478,6 +478,12 @@ module dgf_issue
   logic        fp1_long_wake;
   logic        load_wake;
 
+  // the same events before kills and cancels, which pick the register number
+  logic        mul_pick;
+  logic        i2f_pick;
+  logic        fp1_short_pick;
+  logic        fp1_long_pick;
+
   always_comb begin
     uop_t fp1_rf1;
     uop_t fp1_rf2;
@@ -497,6 +503,11 @@ module dgf_issue
     fp1_long_wake = rf2_q[LANE_FP1].valid && !kill_rf2[LANE_FP1] && fp1_rf2.f.fu != FU_FDIV &&
         !fp1_short(fp1_rf2);
     load_wake = ex_valid_q[LANE_LD];
+
+    mul_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_MUL;
+    i2f_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_I2F;
+    fp1_short_pick = rf1_q[LANE_FP1].valid && fp1_rf1.f.fu != FU_FDIV && fp1_short(fp1_rf1);
+    fp1_long_pick = rf2_q[LANE_FP1].valid && fp1_rf2.f.fu != FU_FDIV && !fp1_short(fp1_rf2);
   end
 
   always_comb begin
@@ -520,22 +531,15 @@ module dgf_issue
     int_wake[WAKE_CSR].pdst = csr_op.pdst;
     int_wake[WAKE_CSR].port = PORT_W'(IWB_ALUBR);
 
-    // results on the shared port: their write slots keep them one a cycle
-    int_wake[WAKE_SHARED].valid = 1'b0;
+    // Results on the shared ports hold write slots booked at select, which keep
+    // them one a cycle even before kills, so the kills gate only the valid bit.
+    int_wake[WAKE_SHARED].valid = (mul_wake && int_dest(md_rf2)) ||
+        (fp1_short_wake && int_dest(fp1_rf1)) || (fp1_long_wake && int_dest(fp1_rf2));
     int_wake[WAKE_SHARED].pdst = '0;
     int_wake[WAKE_SHARED].port = PORT_W'(IWB_SHARED);
-    if (mul_wake && int_dest(md_rf2)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = md_rf2.pdst;
-    end
-    if (fp1_short_wake && int_dest(fp1_rf1)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = fp1_rf1.pdst;
-    end
-    if (fp1_long_wake && int_dest(fp1_rf2)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = fp1_rf2.pdst;
-    end
+    if (mul_pick && int_dest(md_rf2)) int_wake[WAKE_SHARED].pdst = md_rf2.pdst;
+    if (fp1_short_pick && int_dest(fp1_rf1)) int_wake[WAKE_SHARED].pdst = fp1_rf1.pdst;
+    if (fp1_long_pick && int_dest(fp1_rf2)) int_wake[WAKE_SHARED].pdst = fp1_rf2.pdst;
     if (int_div_wake_q[1]) begin
       int_wake[WAKE_SHARED].valid = 1'b1;
       int_wake[WAKE_SHARED].pdst  = int_div_pdst_q[1];
@@ -554,24 +558,16 @@ module dgf_issue
     end
 
     fp_wake[FWB_FP0].valid = fp0_late_valid_q && fp_dest(fp0_late_uop_q);
-    fp_wake[FWB_FP0].pdst  = fp0_late_uop_q.pdst;
-    fp_wake[FWB_FP0].port  = PORT_W'(FWB_FP0);
+    fp_wake[FWB_FP0].pdst = fp0_late_uop_q.pdst;
+    fp_wake[FWB_FP0].port = PORT_W'(FWB_FP0);
 
-    fp_wake[FWB_FP1].valid = 1'b0;
-    fp_wake[FWB_FP1].pdst  = '0;
-    fp_wake[FWB_FP1].port  = PORT_W'(FWB_FP1);
-    if (fp1_short_wake && fp_dest(fp1_rf1)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = fp1_rf1.pdst;
-    end
-    if (fp1_long_wake && fp_dest(fp1_rf2)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = fp1_rf2.pdst;
-    end
-    if (i2f_wake && fp_dest(md_rf2)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = md_rf2.pdst;
-    end
+    fp_wake[FWB_FP1].valid = (fp1_short_wake && fp_dest(fp1_rf1)) ||
+        (fp1_long_wake && fp_dest(fp1_rf2)) || (i2f_wake && fp_dest(md_rf2));
+    fp_wake[FWB_FP1].pdst = '0;
+    fp_wake[FWB_FP1].port = PORT_W'(FWB_FP1);
+    if (fp1_short_pick && fp_dest(fp1_rf1)) fp_wake[FWB_FP1].pdst = fp1_rf1.pdst;
+    if (fp1_long_pick && fp_dest(fp1_rf2)) fp_wake[FWB_FP1].pdst = fp1_rf2.pdst;
+    if (i2f_pick && fp_dest(md_rf2)) fp_wake[FWB_FP1].pdst = md_rf2.pdst;
     if (fp_div_wake_q[1] && !fp_div_to_int_q[1]) begin
       fp_wake[FWB_FP1].valid = 1'b1;
       fp_wake[FWB_FP1].pdst  = fp_div_pdst_q[1];

@@ -393,11 +393,33 @@ module dgf_issue_queue
     end
   end
 
-  // occupancy
+  // occupancy: the entries that stay, then the writes, whose valid bits come late
   logic [CountW-1:0] count_d;
   always_comb begin
-    count_d = '0;
-    for (int i = 0; i < DEPTH; i++) count_d += CountW'(valid_d[i]);
+    entry_mask_t staying;
+    entry_mask_t second_free;
+    logic first_killed;
+    logic second_killed;
+    logic [1:0] written;
+    staying = valid_q & ~kill;
+    for (int l = 0; l < SELECTS; l++) begin
+      if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
+    end
+
+    second_free = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_q[i] && !write_onehot[0][i]) begin
+        second_free = '0;
+        second_free[i] = 1'b1;
+      end
+    end
+    first_killed = |(write_onehot[0] & kill);
+    second_killed = |(second_free & kill);
+    written[0] = write_valid[0] && !first_killed;
+    written[1] = write_valid[1] && !(write_valid[0] ? second_killed : first_killed);
+
+    count_d = CountW'(written[0]) + CountW'(written[1]);
+    for (int i = 0; i < DEPTH; i++) count_d += CountW'(staying[i]);
   end
 
   always_ff @(posedge clk) begin
