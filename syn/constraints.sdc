@@ -19,3 +19,32 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# A unit synthesized alone gives a port that a register drives directly, in the unit on the
+# other side, the register's clock-to-q and the wire between units in place of the flat budget.
+# The whole core has no such ports, so nothing here applies to it.
+set registered_input_delay_max 250
+
+# port pattern, then the register that drives it
+set registered_inputs {
+  {commit.head[*]}        {head pointer of the rob's commit stage}
+  {commit.head_valid}     {head valid flag of the rob's commit stage}
+  {branch.tag[*]}         {alu-br's WB micro-op register in dgf_intex}
+  {branch.mispredict}     {alu-br's WB mispredict flag in dgf_intex}
+  {branch.rob[*]}         {alu-br's WB micro-op register in dgf_intex}
+  {branch.lq[*]}          {alu-br's WB micro-op register in dgf_intex}
+  {branch.sq[*]}          {alu-br's WB micro-op register in dgf_intex}
+  {done_alu0.rob[*]}      {alu0's WB micro-op register in dgf_intex}
+  {done_alu0.part[*]}     {alu0's WB micro-op register in dgf_intex}
+  {done_alu1.rob[*]}      {alu1's WB micro-op register in dgf_intex}
+  {done_alu1.part[*]}     {alu1's WB micro-op register in dgf_intex}
+  {done_alubr.rob[*]}     {alu-br's WB micro-op register in dgf_intex}
+  {done_alubr.part[*]}    {alu-br's WB micro-op register in dgf_intex}
+}
+
+foreach {pattern driver} $registered_inputs {
+  set ports [get_ports -quiet -filter "direction == input" $pattern]
+  if {[llength $ports] > 0} {
+    set_input_delay -clock clk -max $registered_input_delay_max $ports
+  }
+}
