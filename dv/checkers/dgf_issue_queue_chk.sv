@@ -17,6 +17,9 @@ module dgf_issue_queue_chk
     input logic [DEPTH-1:0]            valid_q,
     input logic [DEPTH-1:0]            issued_q,
     input logic [DEPTH-1:0][DEPTH-1:0] older_q,
+    input uop_t       [DEPTH-1:0]           uop_q,
+    input src_state_t [DEPTH-1:0][SRCS-1:0] src_q,
+    input cancel_t    [INT_CANCELS-1:0]     int_cancel,
 
     input logic [SELECTS-1:0]                    select_valid,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
@@ -61,6 +64,20 @@ module dgf_issue_queue_chk
           (!write_uop[w].psrc1_valid || !write_uop[w].psrc1_fp) &&
           (!write_uop[w].psrc2_valid || !write_uop[w].psrc2_fp))
       else $error("%m: fp source written into an integer queue");
+    end
+  end
+
+  // a lane cancel found by port and age names the source's own register
+  for (genvar i = 0; i < DEPTH; i++) begin : g_cancel_entry
+    for (genvar s = 0; s < SRCS; s++) begin : g_cancel_source
+      for (genvar c = 1; c < INT_CANCELS; c++) begin : g_cancel
+        assert property (@(posedge clk) disable iff (!rst_n)
+            valid_q[i] && !src_fp(uop_q[i], s) && int_cancel[c].valid && src_q[i][s].ready &&
+            src_q[i][s].age == AGE_EX && src_q[i][s].port == PORT_W'(c - 1) |->
+            int_cancel[c].pdst == src_preg(uop_q[i], s))
+        else $error("%m: lane cancel %0d would clear entry %0d source %0d of another register",
+                    c, i, s);
+      end
     end
   end
 

@@ -105,11 +105,16 @@ module dgf_issue
   cancel_t [    INT_CANCELS-1:0] int_cancel;
   cancel_t                       fp_cancel;
 
-  function automatic logic cancel_hit(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
+  // An operand taken from a single-cycle micro-op dropped in RF1 was woken on
+  // that lane's port in the cycle before, so port and kind find it.
+  function automatic logic cancel_hit(preg_t preg, logic is_fp, src_kind_e kind,
+                                      logic [PORT_W-1:0] port, cancel_t [INT_CANCELS-1:0] ic,
                                       cancel_t fc);
     logic hit;
-    hit = is_fp && fc.valid && fc.pdst == preg;
-    for (int c = 0; c < INT_CANCELS; c++) hit |= !is_fp && ic[c].valid && ic[c].pdst == preg;
+    hit = is_fp ? fc.valid && fc.pdst == preg : ic[0].valid && ic[0].pdst == preg;
+    for (int c = 1; c < INT_CANCELS; c++) begin
+      hit |= !is_fp && ic[c].valid && kind == SRC_EX && port == PORT_W'(c - 1);
+    end
     return hit;
   endfunction
 
@@ -282,7 +287,16 @@ module dgf_issue
           is_op[l].kind[s] = SRC_FILE;
         end
         if ((is_op[l].kind[s] == SRC_EX || is_op[l].kind[s] == SRC_RF2) && cancel_hit(
-                src_preg(sel_uop[l], s), src_fp(sel_uop[l], s), int_cancel, fp_cancel
+                src_preg(
+                    sel_uop[l], s
+                ),
+                src_fp(
+                    sel_uop[l], s
+                ),
+                is_op[l].kind[s],
+                sel_port[l][s],
+                int_cancel,
+                fp_cancel
             )) begin
           is_op[l].dead = 1'b1;
         end

@@ -228,6 +228,24 @@ module dgf_issue_queue
     return hit;
   endfunction
 
+  // A single-cycle micro-op dropped in RF1 woke its dependents in the cycle
+  // before, on its own lane's port, so a resident source it woke is found by
+  // its port and age without comparing register numbers.
+  function automatic logic cancelled_resident(src_state_t current, preg_t preg, logic is_fp,
+                                              cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
+    logic hit;
+    if (is_fp) begin
+      hit = fc.valid && fc.pdst == preg;
+    end else begin
+      hit = ic[0].valid && ic[0].pdst == preg;
+      for (int c = 1; c < INT_CANCELS; c++) begin
+        hit |= ic[c].valid && current.ready && current.age == AGE_EX &&
+            current.port == PORT_W'(c - 1);
+      end
+    end
+    return hit;
+  endfunction
+
   always_comb begin
     valid_d  = valid_q;
     issued_d = issued_q;
@@ -244,7 +262,9 @@ module dgf_issue_queue
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
           st = wake_src(st, src_preg(uop_q[i], s), src_fp(uop_q[i], s), AGE_EX, int_wake, fp_wake);
-          if (cancelled(src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel)) begin
+          if (cancelled_resident(
+                  src_q[i][s], src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel
+              )) begin
             st.ready = 1'b0;
           end
         end
