@@ -40,6 +40,16 @@ set registered_inputs {
   {done_alu1.part[*]}     {alu1's WB micro-op register in dgf_intex}
   {done_alubr.rob[*]}     {alu-br's WB micro-op register in dgf_intex}
   {done_alubr.part[*]}    {alu-br's WB micro-op register in dgf_intex}
+  {exec_*.uop*}           {the EX micro-op registers in dgf_issue}
+  {exec_*.src*}           {the EX operand, bypass and port registers in dgf_issue}
+  {exec_alu0.valid}       {the EX valid registers in dgf_issue}
+  {exec_alu1.valid}       {the EX valid registers in dgf_issue}
+  {exec_alubr.valid}      {the EX valid registers in dgf_issue}
+  {exec_ld.valid}         {the EX valid registers in dgf_issue}
+  {exec_sta.valid}        {the EX valid registers in dgf_issue}
+  {exec_std.valid}        {the EX valid registers in dgf_issue}
+  {exec_fp0.valid}        {the EX valid registers in dgf_issue}
+  {exec_fp1.valid}        {the EX valid registers in dgf_issue}
 }
 
 foreach {pattern driver} $registered_inputs {
