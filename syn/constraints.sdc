@@ -40,8 +40,16 @@ set registered_inputs {
   {done_alu1.part[*]}     {alu1's WB micro-op register in dgf_intex}
   {done_alubr.rob[*]}     {alu-br's WB micro-op register in dgf_intex}
   {done_alubr.part[*]}    {alu-br's WB micro-op register in dgf_intex}
-  {exec_*.uop[*]}         {issue's RF2 micro-op register of each pipe}
-  {exec_*.src*}           {issue's RF2 operand and bypass-select registers}
+  {exec_*.uop*}           {the EX micro-op registers in dgf_issue}
+  {exec_*.src*}           {the EX operand, bypass and port registers in dgf_issue}
+  {exec_alu0.valid}       {the EX valid registers in dgf_issue}
+  {exec_alu1.valid}       {the EX valid registers in dgf_issue}
+  {exec_alubr.valid}      {the EX valid registers in dgf_issue}
+  {exec_ld.valid}         {the EX valid registers in dgf_issue}
+  {exec_sta.valid}        {the EX valid registers in dgf_issue}
+  {exec_std.valid}        {the EX valid registers in dgf_issue}
+  {exec_fp0.valid}        {the EX valid registers in dgf_issue}
+  {exec_fp1.valid}        {the EX valid registers in dgf_issue}
   {wb_ld.*}               {the load write-back register in dgf_lsu}
   {wb_ld_fp.*}            {the FP load write-back register in dgf_lsu}
   {wb_fp1_int.data[*]}    {fp1's integer result register in dgf_fpu}

@@ -2,19 +2,24 @@ module dgf_issue_queue_chk
   import dgf_pkg::*;
   import dgf_issue_pkg::*;
 #(
-    parameter int DEPTH   = 8,
+    parameter pipe_e PIPE = PIPE_ALU0,
+    parameter int DEPTH = 8,
     parameter int SELECTS = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [QUEUE_WRITES-1:0] write_valid,
+    input uop_t [QUEUE_WRITES-1:0] write_uop,
     input logic [             3:0] used,
     input logic [             3:0] free,
 
     input logic [DEPTH-1:0]            valid_q,
     input logic [DEPTH-1:0]            issued_q,
     input logic [DEPTH-1:0][DEPTH-1:0] older_q,
+    input uop_t       [DEPTH-1:0]           uop_q,
+    input src_state_t [DEPTH-1:0][SRCS-1:0] src_q,
+    input cancel_t    [INT_CANCELS-1:0]     int_cancel,
 
     input logic [SELECTS-1:0]                    select_valid,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
@@ -45,6 +50,35 @@ module dgf_issue_queue_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         select_valid[0] && select_valid[1] |-> select_index[0] != select_index[1])
     else $error("%m: one entry selected twice");
+  end
+
+  // every queue but st reads one register file, and keeps no file flag
+  for (genvar w = 0; w < QUEUE_WRITES; w++) begin : g_file
+    if (PIPE == PIPE_FP0 || PIPE == PIPE_FP1) begin : g_fp
+      assert property (@(posedge clk) disable iff (!rst_n) write_valid[w] |->
+          (!write_uop[w].psrc1_valid || write_uop[w].psrc1_fp) &&
+          (!write_uop[w].psrc2_valid || write_uop[w].psrc2_fp))
+      else $error("%m: integer source written into an fp queue");
+    end else if (PIPE != PIPE_ST) begin : g_int
+      assert property (@(posedge clk) disable iff (!rst_n) write_valid[w] |->
+          (!write_uop[w].psrc1_valid || !write_uop[w].psrc1_fp) &&
+          (!write_uop[w].psrc2_valid || !write_uop[w].psrc2_fp))
+      else $error("%m: fp source written into an integer queue");
+    end
+  end
+
+  // a lane cancel found by port and age names the source's own register
+  for (genvar i = 0; i < DEPTH; i++) begin : g_cancel_entry
+    for (genvar s = 0; s < SRCS; s++) begin : g_cancel_source
+      for (genvar c = 1; c < INT_CANCELS; c++) begin : g_cancel
+        assert property (@(posedge clk) disable iff (!rst_n)
+            valid_q[i] && !src_fp(uop_q[i], s) && int_cancel[c].valid && src_q[i][s].ready &&
+            src_q[i][s].age == AGE_EX && src_q[i][s].port == PORT_W'(c - 1) |->
+            int_cancel[c].pdst == src_preg(uop_q[i], s))
+        else $error("%m: lane cancel %0d would clear entry %0d source %0d of another register",
+                    c, i, s);
+      end
+    end
   end
 
   // the age matrix orders every pair of live entries one way

@@ -97,18 +97,24 @@ module dgf_issue
   end
 
   // wakeups and cancels
-  wake_t   [  INT_WAKES-1:0] int_wake;
-  wake_t   [   FP_WAKES-1:0] fp_wake;
-  wake_t   [  INT_WAKES-1:0] int_wake_last;
-  wake_t   [   FP_WAKES-1:0] fp_wake_last;
-  cancel_t [INT_CANCELS-1:0] int_cancel;
-  cancel_t                   fp_cancel;
+  wake_t   [      INT_WAKES-1:0] int_wake;
+  wake_t   [       FP_WAKES-1:0] fp_wake;
+  wake_t   [QUEUE_INT_WAKES-1:0] queue_int_wake;
+  wake_t   [QUEUE_INT_WAKES-1:0] int_wake_last;
+  wake_t   [       FP_WAKES-1:0] fp_wake_last;
+  cancel_t [    INT_CANCELS-1:0] int_cancel;
+  cancel_t                       fp_cancel;
 
-  function automatic logic cancel_hit(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
+  // An operand taken from a single-cycle micro-op dropped in RF1 was woken on
+  // that lane's port in the cycle before, so port and kind find it.
+  function automatic logic cancel_hit(preg_t preg, logic is_fp, src_kind_e kind,
+                                      logic [PORT_W-1:0] port, cancel_t [INT_CANCELS-1:0] ic,
                                       cancel_t fc);
     logic hit;
-    hit = is_fp && fc.valid && fc.pdst == preg;
-    for (int c = 0; c < INT_CANCELS; c++) hit |= !is_fp && ic[c].valid && ic[c].pdst == preg;
+    hit = is_fp ? fc.valid && fc.pdst == preg : ic[0].valid && ic[0].pdst == preg;
+    for (int c = 1; c < INT_CANCELS; c++) begin
+      hit |= !is_fp && ic[c].valid && kind == SRC_EX && port == PORT_W'(c - 1);
+    end
     return hit;
   endfunction
 
@@ -192,7 +198,7 @@ module dgf_issue
         .write_uop    (dispatch.uop[q]),
         .used         (dispatch.used[q]),
         .free         (dispatch.free[q]),
-        .int_wake     (int_wake),
+        .int_wake     (queue_int_wake),
         .fp_wake      (fp_wake),
         .int_wake_last(int_wake_last),
         .fp_wake_last (fp_wake_last),
@@ -281,7 +287,16 @@ module dgf_issue
           is_op[l].kind[s] = SRC_FILE;
         end
         if ((is_op[l].kind[s] == SRC_EX || is_op[l].kind[s] == SRC_RF2) && cancel_hit(
-                src_preg(sel_uop[l], s), src_fp(sel_uop[l], s), int_cancel, fp_cancel
+                src_preg(
+                    sel_uop[l], s
+                ),
+                src_fp(
+                    sel_uop[l], s
+                ),
+                is_op[l].kind[s],
+                sel_port[l][s],
+                int_cancel,
+                fp_cancel
             )) begin
           is_op[l].dead = 1'b1;
         end
@@ -477,6 +492,12 @@ module dgf_issue
   logic        fp1_long_wake;
   logic        load_wake;
 
+  // the same events before kills and cancels, which pick the register number
+  logic        mul_pick;
+  logic        i2f_pick;
+  logic        fp1_short_pick;
+  logic        fp1_long_pick;
+
   always_comb begin
     uop_t fp1_rf1;
     uop_t fp1_rf2;
@@ -496,6 +517,11 @@ module dgf_issue
     fp1_long_wake = rf2_q[LANE_FP1].valid && !kill_rf2[LANE_FP1] && fp1_rf2.f.fu != FU_FDIV &&
         !fp1_short(fp1_rf2);
     load_wake = ex_valid_q[LANE_LD];
+
+    mul_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_MUL;
+    i2f_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_I2F;
+    fp1_short_pick = rf1_q[LANE_FP1].valid && fp1_rf1.f.fu != FU_FDIV && fp1_short(fp1_rf1);
+    fp1_long_pick = rf2_q[LANE_FP1].valid && fp1_rf2.f.fu != FU_FDIV && !fp1_short(fp1_rf2);
   end
 
   always_comb begin
@@ -519,22 +545,15 @@ module dgf_issue
     int_wake[WAKE_CSR].pdst = csr_op.pdst;
     int_wake[WAKE_CSR].port = PORT_W'(IWB_ALUBR);
 
-    // results on the shared port: their write slots keep them one a cycle
-    int_wake[WAKE_SHARED].valid = 1'b0;
+    // Results on the shared ports hold write slots booked at select, which keep
+    // them one a cycle even before kills, so the kills gate only the valid bit.
+    int_wake[WAKE_SHARED].valid = (mul_wake && int_dest(md_rf2)) ||
+        (fp1_short_wake && int_dest(fp1_rf1)) || (fp1_long_wake && int_dest(fp1_rf2));
     int_wake[WAKE_SHARED].pdst = '0;
     int_wake[WAKE_SHARED].port = PORT_W'(IWB_SHARED);
-    if (mul_wake && int_dest(md_rf2)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = md_rf2.pdst;
-    end
-    if (fp1_short_wake && int_dest(fp1_rf1)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = fp1_rf1.pdst;
-    end
-    if (fp1_long_wake && int_dest(fp1_rf2)) begin
-      int_wake[WAKE_SHARED].valid = 1'b1;
-      int_wake[WAKE_SHARED].pdst  = fp1_rf2.pdst;
-    end
+    if (mul_pick && int_dest(md_rf2)) int_wake[WAKE_SHARED].pdst = md_rf2.pdst;
+    if (fp1_short_pick && int_dest(fp1_rf1)) int_wake[WAKE_SHARED].pdst = fp1_rf1.pdst;
+    if (fp1_long_pick && int_dest(fp1_rf2)) int_wake[WAKE_SHARED].pdst = fp1_rf2.pdst;
     if (int_div_wake_q[1]) begin
       int_wake[WAKE_SHARED].valid = 1'b1;
       int_wake[WAKE_SHARED].pdst  = int_div_pdst_q[1];
@@ -553,24 +572,16 @@ module dgf_issue
     end
 
     fp_wake[FWB_FP0].valid = fp0_late_valid_q && fp_dest(fp0_late_uop_q);
-    fp_wake[FWB_FP0].pdst  = fp0_late_uop_q.pdst;
-    fp_wake[FWB_FP0].port  = PORT_W'(FWB_FP0);
+    fp_wake[FWB_FP0].pdst = fp0_late_uop_q.pdst;
+    fp_wake[FWB_FP0].port = PORT_W'(FWB_FP0);
 
-    fp_wake[FWB_FP1].valid = 1'b0;
-    fp_wake[FWB_FP1].pdst  = '0;
-    fp_wake[FWB_FP1].port  = PORT_W'(FWB_FP1);
-    if (fp1_short_wake && fp_dest(fp1_rf1)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = fp1_rf1.pdst;
-    end
-    if (fp1_long_wake && fp_dest(fp1_rf2)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = fp1_rf2.pdst;
-    end
-    if (i2f_wake && fp_dest(md_rf2)) begin
-      fp_wake[FWB_FP1].valid = 1'b1;
-      fp_wake[FWB_FP1].pdst  = md_rf2.pdst;
-    end
+    fp_wake[FWB_FP1].valid = (fp1_short_wake && fp_dest(fp1_rf1)) ||
+        (fp1_long_wake && fp_dest(fp1_rf2)) || (i2f_wake && fp_dest(md_rf2));
+    fp_wake[FWB_FP1].pdst = '0;
+    fp_wake[FWB_FP1].port = PORT_W'(FWB_FP1);
+    if (fp1_short_pick && fp_dest(fp1_rf1)) fp_wake[FWB_FP1].pdst = fp1_rf1.pdst;
+    if (fp1_long_pick && fp_dest(fp1_rf2)) fp_wake[FWB_FP1].pdst = fp1_rf2.pdst;
+    if (i2f_pick && fp_dest(md_rf2)) fp_wake[FWB_FP1].pdst = md_rf2.pdst;
     if (fp_div_wake_q[1] && !fp_div_to_int_q[1]) begin
       fp_wake[FWB_FP1].valid = 1'b1;
       fp_wake[FWB_FP1].pdst  = fp_div_pdst_q[1];
@@ -583,6 +594,17 @@ module dgf_issue
       fp_wake[FWB_LD].valid = 1'b1;
       fp_wake[FWB_LD].pdst  = replay_pdst_q;
     end
+  end
+
+  // A csr in RF1 keeps alu-br from selecting, so its wake never meets
+  // alu-br's own and can take the same queue slot.
+  always_comb begin
+    queue_int_wake[WAKE_ALU0] = int_wake[WAKE_ALU0];
+    queue_int_wake[WAKE_ALU0+1] = int_wake[WAKE_ALU0+1];
+    queue_int_wake[WAKE_ALU0+2] = int_wake[WAKE_CSR].valid ? int_wake[WAKE_CSR] :
+        int_wake[WAKE_ALU0+2];
+    queue_int_wake[QUEUE_WAKE_SHARED] = int_wake[WAKE_SHARED];
+    queue_int_wake[QUEUE_WAKE_LD] = int_wake[WAKE_LD];
   end
 
   // broadcast for rename and dispatch; single-cycle micro-ops are announced
@@ -634,7 +656,7 @@ module dgf_issue
       );
       replay_q <= wakeup.replay_announce && wakeup.replay_pdst_valid && !flush.valid;
       csr_bubble_q <= sel_valid[LANE_ALUBR] && sel_uop[LANE_ALUBR].f.fu == FU_CSR;
-      int_wake_last <= flush.valid ? '0 : int_wake;
+      int_wake_last <= flush.valid ? '0 : queue_int_wake;
       fp_wake_last <= flush.valid ? '0 : fp_wake;
     end
   end

@@ -17,12 +17,12 @@ module dgf_issue_queue
     output logic [             3:0] used,
     output logic [             3:0] free,
 
-    input wake_t   [  INT_WAKES-1:0] int_wake,
-    input wake_t   [   FP_WAKES-1:0] fp_wake,
-    input wake_t   [  INT_WAKES-1:0] int_wake_last,
-    input wake_t   [   FP_WAKES-1:0] fp_wake_last,
-    input cancel_t [INT_CANCELS-1:0] int_cancel,
-    input cancel_t                   fp_cancel,
+    input wake_t   [QUEUE_INT_WAKES-1:0] int_wake,
+    input wake_t   [       FP_WAKES-1:0] fp_wake,
+    input wake_t   [QUEUE_INT_WAKES-1:0] int_wake_last,
+    input wake_t   [       FP_WAKES-1:0] fp_wake_last,
+    input cancel_t [    INT_CANCELS-1:0] int_cancel,
+    input cancel_t                       fp_cancel,
 
     input  logic    [SELECTS-1:0] select_block,
     input  logic                  head_valid,
@@ -147,6 +147,16 @@ module dgf_issue_queue
       t.psrc3_ready = 1'b1;
     end
     if (PIPE != PIPE_ST) t.part = UOP_MAIN;
+
+    // only the st queue holds sources of both files, so the others compare
+    // their sources with the wakes of one file alone
+    if (PIPE == PIPE_FP0 || PIPE == PIPE_FP1) begin
+      t.psrc1_fp = 1'b1;
+      t.psrc2_fp = 1'b1;
+    end else if (PIPE != PIPE_ST) begin
+      t.psrc1_fp = 1'b0;
+      t.psrc2_fp = 1'b0;
+    end
     t.pipe = PIPE;
     t.f.serialize = 1'b0;
     t.f.zero_idiom = 1'b0;
@@ -190,7 +200,7 @@ module dgf_issue_queue
 
   // source state
   function automatic src_state_t wake_src(src_state_t current, preg_t preg, logic is_fp,
-                                          logic [1:0] age, wake_t [INT_WAKES-1:0] iw,
+                                          logic [1:0] age, wake_t [QUEUE_INT_WAKES-1:0] iw,
                                           wake_t [FP_WAKES-1:0] fw);
     src_state_t next;
     next = current;
@@ -199,7 +209,7 @@ module dgf_issue_queue
         if (fw[w].valid && fw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: fw[w].port};
       end
     end else begin
-      for (int w = 0; w < INT_WAKES; w++) begin
+      for (int w = 0; w < QUEUE_INT_WAKES; w++) begin
         if (iw[w].valid && iw[w].pdst == preg) next = '{ready: 1'b1, age: age, port: iw[w].port};
       end
     end
@@ -214,6 +224,24 @@ module dgf_issue_queue
       hit = fc.valid && fc.pdst == preg;
     end else begin
       for (int c = 0; c < INT_CANCELS; c++) hit |= ic[c].valid && ic[c].pdst == preg;
+    end
+    return hit;
+  endfunction
+
+  // A single-cycle micro-op dropped in RF1 woke its dependents in the cycle
+  // before, on its own lane's port, so a resident source it woke is found by
+  // its port and age without comparing register numbers.
+  function automatic logic cancelled_resident(src_state_t current, preg_t preg, logic is_fp,
+                                              cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
+    logic hit;
+    if (is_fp) begin
+      hit = fc.valid && fc.pdst == preg;
+    end else begin
+      hit = ic[0].valid && ic[0].pdst == preg;
+      for (int c = 1; c < INT_CANCELS; c++) begin
+        hit |= ic[c].valid && current.ready && current.age == AGE_EX &&
+            current.port == PORT_W'(c - 1);
+      end
     end
     return hit;
   endfunction
@@ -234,7 +262,9 @@ module dgf_issue_queue
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
           st = wake_src(st, src_preg(uop_q[i], s), src_fp(uop_q[i], s), AGE_EX, int_wake, fp_wake);
-          if (cancelled(src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel)) begin
+          if (cancelled_resident(
+                  src_q[i][s], src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel
+              )) begin
             st.ready = 1'b0;
           end
         end
@@ -383,11 +413,33 @@ module dgf_issue_queue
     end
   end
 
-  // occupancy
+  // occupancy: the entries that stay, then the writes, whose valid bits come late
   logic [CountW-1:0] count_d;
   always_comb begin
-    count_d = '0;
-    for (int i = 0; i < DEPTH; i++) count_d += CountW'(valid_d[i]);
+    entry_mask_t staying;
+    entry_mask_t second_free;
+    logic first_killed;
+    logic second_killed;
+    logic [1:0] written;
+    staying = valid_q & ~kill;
+    for (int l = 0; l < SELECTS; l++) begin
+      if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
+    end
+
+    second_free = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (!valid_q[i] && !write_onehot[0][i]) begin
+        second_free = '0;
+        second_free[i] = 1'b1;
+      end
+    end
+    first_killed = |(write_onehot[0] & kill);
+    second_killed = |(second_free & kill);
+    written[0] = write_valid[0] && !first_killed;
+    written[1] = write_valid[1] && !(write_valid[0] ? second_killed : first_killed);
+
+    count_d = CountW'(written[0]) + CountW'(written[1]);
+    for (int i = 0; i < DEPTH; i++) count_d += CountW'(staying[i]);
   end
 
   always_ff @(posedge clk) begin
