@@ -28,6 +28,7 @@ module dgf_latency_probe
   longint unsigned count;
   longint unsigned total;
   logic [VADDR_W-1:0] best_pc;
+  logic [VADDR_W-1:0] waiting_pc;
 
   initial begin
     best = '1;
@@ -35,6 +36,16 @@ module dgf_latency_probe
     total = 0;
     waiting = 0;
   end
+
+  function automatic void record_latency();
+    if (cycle - waiting_since < best) begin
+      best = cycle - waiting_since;
+      best_pc = waiting_pc;
+    end
+    total += cycle - waiting_since;
+    count++;
+    waiting = 0;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -44,16 +55,8 @@ module dgf_latency_probe
     end else begin
       cycle++;
 
-      // the correct path enters F1
-      if (waiting && ftq.valid && ftq.ready && ftq.flush) begin
-        if (cycle - waiting_since < best) begin
-          best = cycle - waiting_since;
-          best_pc = branch_pc.addr;
-        end
-        total += cycle - waiting_since;
-        count++;
-        waiting = 0;
-      end
+      // the correct path enters F1 at the first block the icache takes after the redirect
+      if (waiting && ftq.valid && ftq.ready) record_latency();
       if (ftq.valid && ftq.ready) send_cycle[ftq.ftq] = cycle;
 
       // branches in program order from decode to the rob
@@ -79,6 +82,9 @@ module dgf_latency_probe
       if (branch.valid && branch.mispredict) begin
         waiting = 1;
         waiting_since = f1_of_rob[branch.rob.idx];
+        waiting_pc = branch_pc.addr;
+        // the redirect block can enter F1 in the cycle the branch resolves
+        if (ftq.valid && ftq.ready && ftq.flush) record_latency();
       end
     end
   end
