@@ -98,3 +98,12 @@ branch broadcast.
    * - The same, average over the program's mispredicts
      - 13 cycles
      -
+
+Decode
+------
+
+Decode raises an illegal-instruction exception for every encoding that the
+ISA does not define, and for LR with a nonzero rs2 field. FENCE and FENCE.I
+ignore their rs1 and rd fields and write no register. A FENCE whose fm field
+is reserved, or whose fm selects TSO with sets other than RW and RW, acts as
+an ordinary fence with its predecessor and successor sets.

@@ -396,6 +396,7 @@ module dgf_decode_insn
           5'b00010: begin
             f.op      = op_t'(AMO_LR);
             rs2_valid = 1'b0;
+            illegal   = illegal || (insn[24:20] != '0);
           end
           5'b00011: f.op = op_t'(AMO_SC);
           5'b00001: f.op = op_t'(AMO_SWAP);
