@@ -99,6 +99,84 @@ branch broadcast.
      - 13 cycles
      -
 
+Predictor
+---------
+
+The predictor looks up one block a cycle. In P0 it forms the array addresses
+from the block address and the speculative global history, in P1 the arrays
+are read and compared, and in P2 the exit and target are chosen and the block
+is written into the FTQ. A predicted-taken exit sends its target to P0 in
+P2, which leaves one bubble.
+
+The global history is a 32-bit path history. Every predicted-taken exit
+shifts two bits in at the low end, computed from the byte address ``e`` of
+the exit's last halfword and the target address ``t``:
+
+.. code-block:: none
+
+   h' = {h[29:0], e[2] ^ t[3] ^ t[5], e[1] ^ t[2] ^ t[4]}
+
+The array addresses are functions of the block address ``b`` (pc bits 47:5)
+and the history ``h``. ``fold(h, n)`` is the 8-bit value whose bit ``i`` is
+the XOR of every ``h[k]`` with ``k < n`` and ``k mod 8 = i``, and ``rotl``
+rotates an 8-bit value left by one bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Array
+     - Entries
+     - Index and tag
+   * - BTB, 4 ways
+     - 128 sets
+     - Index ``b[6:0]``, tag ``b[14:7]``.
+   * - Bimodal base
+     - 512
+     - Index ``b[8:0]``.
+   * - Tagged table ``k`` (0 to 3)
+     - 256 each
+     - History length ``n`` is 4, 8, 16 and 32. Index
+       ``b[7:0] ^ b[15:8] ^ fold(h, n)``, 8 bits. Tag
+       ``b[7:0] ^ rotl(fold(h, n)) ^ (37 * k mod 256)``, 8 bits.
+   * - Indirect targets
+     - 128
+     - Index ``b[6:0] ^ b[13:7] ^ fold(h, 16)[6:0]``, tag
+       ``b[14:7] ^ h[7:0]``.
+
+Each entry of a tagged table holds an 8-bit tag, a useful bit and a 3-bit
+counter for each of the 16 halfwords of the block. The longest table whose
+tag matches gives the direction, and the bimodal base gives it when none
+does. A BTB fix made after a decode redirect is written with a history of
+zero.
+
+The FTQ keeps the history at the start of each block, and every branch
+record copies it from the FTQ. On a redirect the history for the first block
+of the new path is set in the redirect cycle, so that block is predicted
+with the tagged tables like any other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Redirect
+     - History for the first block of the new path
+   * - Mispredict from the back end
+     - The branch record's history, with the branch's own bits shifted in
+       when it was taken.
+   * - Flush from commit
+     - The history after the youngest committed branch record. Taken jumps
+       that carry no record are not counted, so the history can differ from
+       the one a sequential run would have.
+   * - Decode redirect
+     - The block's history from the FTQ, with the jump's bits shifted in
+       when it is taken.
+   * - Reset
+     - Zero.
+
+The records' histories and outcomes are kept in flops beside the record
+RAM, because the RAM is read a cycle too late for the redirect.
+
 Decode
 ------
 

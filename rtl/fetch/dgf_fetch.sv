@@ -54,13 +54,9 @@ module dgf_fetch
   // repair, partial reads of records and entries
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // back-end repair, one cycle after the redirect
+  // return-stack repair, one cycle after the redirect
   logic repair_valid;
-  logic repair_taken;
-  // the path history takes only the low bits of a target
-  logic [PathBits-1:0] repair_target;
   record_t repair_record;
-  hist_t repair_hist;
 
   // decode repair
   ftq_entry_t decode_entry;
@@ -75,6 +71,18 @@ module dgf_fetch
   hist_t hist_q;
   hist_t hist_base;
   hist_t p0_hist;
+  hist_t mispredict_hist;
+  hist_t committed_hist;
+
+  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle
+  hist_t record_hist[BRQ_DEPTH];
+  logic [1:0] record_end[BRQ_DEPTH];
+  logic record_taken[BRQ_DEPTH];
+  // the path history takes only the low bits of a target
+  logic [PathBits-1:0] record_target[BRQ_DEPTH];
+  brq_idx_t committed_record;
+  logic [2:0] records_committed;
+  brq_idx_t youngest_committed;
 
   // p0
   vaddr_t next_pc_q;
@@ -82,7 +90,6 @@ module dgf_fetch
   logic p0_launch;
   logic p0_wants;
   logic p0_gated;
-  logic p0_use_history;
   logic p0_prealloc;
   lookup_t p0_lookup;
   logic space_ok;
@@ -91,7 +98,6 @@ module dgf_fetch
   logic p1_valid;
   vaddr_t p1_pc;
   logic p1_gated;
-  logic p1_no_history;
   logic p1_prealloc;
   // p1 compares tags; the set fields were the array addresses
   /* verilator lint_off UNUSEDSIGNAL */
@@ -255,15 +261,51 @@ module dgf_fetch
     end
   end
 
+  assign repair_record = read_record;
+
+  // history of every record, written at allocation, and its outcome, written at resolution
   always_ff @(posedge clk) begin
-    repair_taken  <= branch.taken;
-    repair_target <= branch.target.addr[PathBits:1];
+    if (record_allocate) begin
+      record_hist[allocate_index] <= allocate_record.hist;
+      record_end[allocate_index]  <= allocate_record.offset[1:0];
+    end
+    if (branch.valid && branch.record_valid) begin
+      record_taken[branch.record]  <= branch.taken;
+      record_target[branch.record] <= branch.target.addr[PathBits:1];
+    end
   end
 
-  assign repair_record = read_record;
-  assign repair_hist = repair_taken ? push_history(
-      repair_record.hist, {repair_record.block, repair_record.offset}, TARGET_W'(repair_target)
-  ) : repair_record.hist;
+  assign mispredict_hist = branch.taken ? push_history(
+      record_hist[branch.record],
+      TARGET_W'(record_end[branch.record]),
+      branch.target.addr[VADDR_W-1:1]
+  ) : record_hist[branch.record];
+
+  // history after the youngest committed record, for a flush from commit
+  always_comb begin
+    records_committed = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      records_committed = records_committed + 3'(commit.valid[i] && commit.record[i]);
+    end
+  end
+
+  assign youngest_committed = committed_record + BRQ_IDX_W'(records_committed) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed_record <= '0;
+      committed_hist   <= '0;
+    end else begin
+      committed_record <= committed_record + BRQ_IDX_W'(records_committed);
+      if (records_committed != '0) begin
+        committed_hist <= record_taken[youngest_committed] ? push_history(
+            record_hist[youngest_committed],
+            TARGET_W'(record_end[youngest_committed]),
+            TARGET_W'(record_target[youngest_committed])
+        ) : record_hist[youngest_committed];
+      end
+    end
+  end
 
   // decode repair from the redirecting block's entry
   assign decode_entry = meta_entry;
@@ -274,8 +316,10 @@ module dgf_fetch
 
   // history seen by p0
   always_comb begin
-    if (decode_redirect) hist_base = decode_hist;
-    else if (repair_valid) hist_base = repair_hist;
+    if (!started) hist_base = '0;
+    else if (flush.valid) hist_base = committed_hist;
+    else if (branch.valid && branch.mispredict && branch.record_valid) hist_base = mispredict_hist;
+    else if (decode_redirect) hist_base = decode_hist;
     else hist_base = hist_q;
     if (p2_taken && !any_redirect) begin
       p0_hist = push_history(hist_base, {p2_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p2_exit}, p2_target);
@@ -287,7 +331,7 @@ module dgf_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       hist_q <= '0;
-    end else if (!backend_redirect) begin
+    end else begin
       hist_q <= p0_hist;
     end
   end
@@ -306,12 +350,11 @@ module dgf_fetch
 
   assign p0_launch = p0_wants && !train_grant;
   assign p0_prealloc = any_redirect;
-  assign p0_use_history = !backend_redirect;
   // the filter is looked up with the next block in order, which sits in a register from the
   // cycle before, so only the taken and redirect checks come late
   assign p0_gated = filter_hit && !any_redirect && !p2_taken &&
       (next_pc_q.addr[FETCH_OFFSET_W-1:0] == '0);
-  assign p0_lookup = lookup_of(p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p0_hist, p0_use_history);
+  assign p0_lookup = lookup_of(p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p0_hist, 1'b1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -328,7 +371,7 @@ module dgf_fetch
   assign read_lookup   = train_grant ? t_lookup : p0_lookup;
   assign btb_read      = train_grant || (p0_launch && !p0_gated);
   assign tage_read     = train_grant || (p0_launch && !p0_gated);
-  assign indirect_read = train_grant || (p0_launch && !p0_gated && p0_use_history);
+  assign indirect_read = train_grant || (p0_launch && !p0_gated);
 
   dgf_fetch_arrays u_arrays (
       .clk                 (clk),
@@ -367,11 +410,10 @@ module dgf_fetch
 
   always_ff @(posedge clk) begin
     if (p0_launch) begin
-      p1_pc         <= p0_pc;
-      p1_gated      <= p0_gated;
-      p1_no_history <= !p0_use_history;
-      p1_prealloc   <= p0_prealloc;
-      p1_lookup     <= p0_lookup;
+      p1_pc       <= p0_pc;
+      p1_gated    <= p0_gated;
+      p1_prealloc <= p0_prealloc;
+      p1_lookup   <= p0_lookup;
     end
   end
 
@@ -417,14 +459,14 @@ module dgf_fetch
     // longest matching table provides the direction
     provider = -1;
     for (int t = 0; t < TABLES; t++) begin
-      hit[t] = !p1_no_history && (tagged_rows[t].tag == p1_lookup.tagged_tag[t]);
+      hit[t] = tagged_rows[t].tag == p1_lookup.tagged_tag[t];
       if (hit[t]) provider = t;
     end
     for (int s = 0; s < SLOTS; s++) begin
       p1_direction[s] = (provider >= 0) ? tagged_rows[provider[1:0]].counter[s][2] : bimodal_row[s][1];
     end
 
-    p1_indirect_hit = !p1_no_history && !p1_gated && (indirect_entry.tag == p1_lookup.indirect_tag);
+    p1_indirect_hit = !p1_gated && (indirect_entry.tag == p1_lookup.indirect_tag);
   end
 
   // first taken branch at or after the block start
