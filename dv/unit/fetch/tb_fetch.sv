@@ -456,6 +456,96 @@ module tb_fetch;
     end
   endtask
 
+  // array addresses, from an independent model of the index and tag functions
+  localparam int HistoryLength[4] = '{4, 8, 16, 32};
+  localparam int TaggedIndexBits = 8;
+  localparam int TaggedTagBits = 8;
+
+  function automatic bit [7:0] model_fold(bit [31:0] hist, int length);
+    bit [7:0] folded = 0;
+    for (int k = 0; k < length; k++) folded[k%8] ^= hist[k];
+    return folded;
+  endfunction
+
+  function automatic bit [31:0] model_push(bit [31:0] hist, bit [47:0] exit_pc,
+                                           bit [47:0] target_pc);
+    return {
+      hist[29:0], exit_pc[2] ^ target_pc[3] ^ target_pc[5], exit_pc[1] ^ target_pc[2] ^ target_pc[4]
+    };
+  endfunction
+
+  int lookups_checked = 0;
+
+  task automatic check_lookup(bit [42:0] block, bit [31:0] hist, string source);
+    bit [7:0] folded;
+    bit [7:0] index;
+    bit [7:0] tag;
+    for (int k = 0; k < 4; k++) begin
+      folded = model_fold(hist, HistoryLength[k]);
+      index  = block[7:0] ^ block[15:8] ^ folded;
+      tag    = block[7:0] ^ {folded[6:0], folded[7]} ^ 8'(37 * k);
+      if (dut.read_lookup.tagged_set[k] != index || dut.read_lookup.tagged_tag[k] != tag)
+        fail($sformatf("%s block %h: tagged table %0d read at set %h tag %h, expected %h %h",
+                       source, {block, 5'b0}, k, dut.read_lookup.tagged_set[k],
+                       dut.read_lookup.tagged_tag[k], index, tag));
+    end
+    if (dut.read_lookup.btb_set != block[6:0] || dut.read_lookup.btb_tag != block[14:7])
+      fail($sformatf("%s block %h: btb address", source, {block, 5'b0}));
+    if (dut.read_lookup.bimodal_set != block[8:0])
+      fail($sformatf("%s block %h: bimodal address", source, {block, 5'b0}));
+    folded = model_fold(hist, 16);
+    if (dut.read_lookup.indirect_set != (block[6:0] ^ block[13:7] ^ folded[6:0]) ||
+        dut.read_lookup.indirect_tag != (block[14:7] ^ hist[7:0]))
+      fail($sformatf("%s block %h: indirect address", source, {block, 5'b0}));
+    lookups_checked++;
+  endtask
+
+  initial begin
+    if ($bits(dut.read_lookup.tagged_set[0]) != TaggedIndexBits)
+      fail($sformatf("tagged index is %0d bits, expected %0d for 256 sets",
+                     $bits(dut.read_lookup.tagged_set[0]), TaggedIndexBits));
+    if ($bits(dut.read_lookup.tagged_tag[0]) != TaggedTagBits)
+      fail($sformatf("tagged tag is %0d bits, expected %0d", $bits(dut.read_lookup.tagged_tag[0]),
+                     TaggedTagBits));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && dut.tage_read) begin
+      if (dut.train_grant) begin
+        check_lookup(dut.t_item.block, dut.t_item.from_decode ? '0 : dut.t_item.hist, "training");
+      end else begin
+        check_lookup(dut.p0_pc.addr[47:5], dut.p0_hist, "lookup");
+      end
+    end
+  end
+
+  // history repair: the first block after a mispredict is looked up, with the tagged tables,
+  // under the history of the branch's block and the branch's own outcome
+  bit [31:0] record_block_hist[BRQ_DEPTH];
+  bit [47:0] record_exit[BRQ_DEPTH];
+  int repairs_checked = 0;
+
+  always @(posedge clk) begin
+    bit [31:0] expected;
+    if (rst_n && predict.record_valid[0] && predict.record_ready[0]) begin
+      record_block_hist[predict.record_idx[0]] = dut.entries[predict.record_ftq[0]].hist;
+      record_exit[predict.record_idx[0]] = {
+        dut.entries[predict.record_ftq[0]].pc[46:4], predict.record_offset[0], 1'b0
+      };
+    end
+    if (rst_n && dut.started && branch.valid && branch.mispredict && branch.record_valid &&
+        !flush.valid) begin
+      expected = record_block_hist[branch.record];
+      if (branch.taken) expected = model_push(expected, record_exit[branch.record],
+                                              branch.target.addr);
+      if (dut.p0_hist != expected)
+        fail($sformatf("history after the mispredict of record %0d is %h, expected %h",
+                       branch.record, dut.p0_hist, expected));
+      if (!dut.tage_read) fail("tagged tables not read for the first block after a mispredict");
+      repairs_checked++;
+    end
+  end
+
   // array-enable monitor: a gated block never holds a branch, and gating happens
   always @(posedge clk) begin
     if (rst_n && dut.p0_launch) begin
@@ -641,6 +731,9 @@ module tb_fetch;
     if (pattern_mispredicts >= bimodal_mispredicts)
       fail("direction predictor no better than a two-bit counter per branch");
     if (long_loop_gated < long_loop_launches / 2) fail("branch-free blocks were not gated");
+    $display("array lookups checked %0d, history repairs checked %0d", lookups_checked,
+             repairs_checked);
+    if (lookups_checked == 0 || repairs_checked == 0) fail("no lookup or repair was checked");
     if (errors == 0) $display("PASS tb_fetch");
     else $fatal(1, "FAIL tb_fetch: %0d errors", errors);
     $finish;
