@@ -443,6 +443,7 @@ package tb_decode_ref;
           5'h02: begin
             r.op = AMO_LR;
             r.rs2_valid = 0;
+            r.legal = r.legal && (x[24:20] == 0);
           end
           5'h03:   r.op = AMO_SC;
           5'h01:   r.op = AMO_SWAP;
