@@ -185,3 +185,15 @@ ISA does not define, and for LR with a nonzero rs2 field. FENCE and FENCE.I
 ignore their rs1 and rd fields and write no register. A FENCE whose fm field
 is reserved, or whose fm selects TSO with sets other than RW and RW, acts as
 an ordinary fence with its predecessor and successor sets.
+
+Events
+------
+
+dgf_fetch drives the front-end events of the performance counters (events 9
+to 14 and 25 of the CSR chapter). A committed jalr or return is counted when
+its branch record trains the predictor, which happens in order a few cycles
+after commit, and it counts as a hit when it was not mispredicted at
+resolution. A gated block is counted when it passes from P1 to P2. The
+redirect stall is counted from the cycle of a back-end redirect up to the
+cycle in which decode takes the first packet of the new path, which decode
+signals to fetch with ``read_valid`` on the prediction interface.

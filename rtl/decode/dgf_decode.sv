@@ -91,6 +91,7 @@ module dgf_decode
 
   // d1
   assign predict.read_ftq = packet.ftq;
+  assign predict.read_valid = packet.valid && packet.ready;
 
   dgf_decode_align u_align (
       .clk               (clk),

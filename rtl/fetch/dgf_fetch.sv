@@ -114,6 +114,8 @@ module dgf_fetch
   // branch-free filter
   logic filter_hit;
 
+  logic redirect_waiting;
+
   // p2
   logic p2_valid;
   vaddr_t p2_pc;
@@ -178,6 +180,7 @@ module dgf_fetch
   logic train_read;
   logic train_data_valid;
   logic train_taken;
+  logic train_mispredicted;
   target_t train_target;
   record_t read_record;
 
@@ -683,26 +686,27 @@ module dgf_fetch
   end
 
   dgf_fetch_records u_records (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .allocate        (record_allocate),
-      .allocate_record (allocate_record),
-      .full            (records_full),
-      .allocate_index  (allocate_index),
-      .resolve         (branch.valid && branch.record_valid),
-      .resolve_index   (branch.record),
-      .resolve_taken   (branch.taken),
-      .resolve_target  (branch.target.addr[VADDR_W-1:1]),
-      .mispredict      (branch.valid && branch.mispredict && branch.record_valid),
-      .flush           (flush.valid),
-      .commit          (commit.valid & commit.record),
-      .read_record     (read_record),
-      .train_available (train_available),
-      .train_read      (train_read),
-      .train_data_valid(train_data_valid),
-      .train_taken     (train_taken),
-      .train_target    (train_target),
-      .train_done      (t_writing && !w_item.from_decode)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .allocate          (record_allocate),
+      .allocate_record   (allocate_record),
+      .full              (records_full),
+      .allocate_index    (allocate_index),
+      .resolve           (branch.valid && branch.record_valid),
+      .resolve_index     (branch.record),
+      .resolve_taken     (branch.taken),
+      .resolve_target    (branch.target.addr[VADDR_W-1:1]),
+      .mispredict        (branch.valid && branch.mispredict && branch.record_valid),
+      .flush             (flush.valid),
+      .commit            (commit.valid & commit.record),
+      .read_record       (read_record),
+      .train_available   (train_available),
+      .train_read        (train_read),
+      .train_data_valid  (train_data_valid),
+      .train_taken       (train_taken),
+      .train_mispredicted(train_mispredicted),
+      .train_target      (train_target),
+      .train_done        (t_writing && !w_item.from_decode)
   );
 
   // training: a record is read, waits in t for an array read slot, and writes the arrays from w
@@ -802,11 +806,28 @@ module dgf_fetch
 
   // the icache could take a block that the predictor has not made
   assign events.fetch_stall = started && ftq.ready && !ftq.valid;
-  assign events.indirect_hit = 1'b0;
-  assign events.indirect_jump = 1'b0;
-  assign events.return_hit = 1'b0;
-  assign events.return_jump = 1'b0;
-  assign events.filter_gated = 1'b0;
-  assign events.redirect_stall = 1'b0;
+
+  // committed jalr and returns, counted as their records train in order
+  assign events.indirect_jump = train_data_valid && read_record.jalr && !read_record.ret;
+  assign events.indirect_hit = events.indirect_jump && !train_mispredicted;
+  assign events.return_jump = train_data_valid && read_record.ret;
+  assign events.return_hit = events.return_jump && !train_mispredicted;
+
+  // a gated block that goes on to p2
+  assign events.filter_gated = p1_valid && p1_gated && !any_redirect && !p2_taken;
+
+  // from a back-end redirect until decode takes the first packet of the new path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      redirect_waiting <= 1'b0;
+    end else if (started && backend_redirect) begin
+      redirect_waiting <= 1'b1;
+    end else if (predict.read_valid) begin
+      redirect_waiting <= 1'b0;
+    end
+  end
+
+  assign events.redirect_stall = started && (backend_redirect || redirect_waiting) &&
+      !predict.read_valid;
 
 endmodule

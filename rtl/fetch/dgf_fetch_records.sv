@@ -25,6 +25,7 @@ module dgf_fetch_records
     input  logic                        train_read,
     output logic                        train_data_valid,
     output logic                        train_taken,
+    output logic                        train_mispredicted,
     output target_t                     train_target,
     input  logic                        train_done
 );
@@ -40,7 +41,7 @@ module dgf_fetch_records
   logic [2:0] commit_count;
   logic [BRQ_IDX_W-1:0] read_address;
   logic read_enable;
-  logic [TARGET_W:0] outcome;
+  logic [TARGET_W+1:0] outcome;
 
   always_comb begin
     commit_count = '0;
@@ -72,7 +73,7 @@ module dgf_fetch_records
   // outcome written at resolution
   dgf_ram_1r1w #(
       .DEPTH(BRQ_DEPTH),
-      .WIDTH(TARGET_W + 1)
+      .WIDTH(TARGET_W + 2)
   ) u_outcome (
       .clk       (clk),
       .read_en   (train_read && !mispredict),
@@ -80,10 +81,11 @@ module dgf_fetch_records
       .read_data (outcome),
       .write_en  (resolve),
       .write_addr(resolve_index),
-      .write_data({resolve_taken, resolve_target})
+      .write_data({mispredict, resolve_taken, resolve_target})
   );
 
-  assign train_taken  = outcome[TARGET_W];
+  assign train_mispredicted = outcome[TARGET_W+1];
+  assign train_taken = outcome[TARGET_W];
   assign train_target = outcome[TARGET_W-1:0];
 
   // pointers

@@ -5,6 +5,8 @@ interface dgf_predict_if;
   // prediction of a block, read by ftq index in the cycle its packet leaves the icache;
   // pred_offset is the last halfword of the predicted-taken instruction
   ftq_idx_t                                          read_ftq;
+  // decode takes a packet
+  logic                                              read_valid;
   logic                                              pred_taken;
   logic     [FETCH_OFFSET_W-1:1]                     pred_offset;
   vaddr_t                                            pred_target;
@@ -38,6 +40,7 @@ interface dgf_predict_if;
 
   modport fetch(
       input read_ftq,
+      input read_valid,
       output pred_taken,
       output pred_offset,
       output pred_target,
@@ -62,6 +65,7 @@ interface dgf_predict_if;
   );
   modport decode(
       output read_ftq,
+      output read_valid,
       input pred_taken,
       input pred_offset,
       input pred_target,

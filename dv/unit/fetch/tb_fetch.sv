@@ -232,6 +232,8 @@ module tb_fetch;
   int loop_mispredicts_late = 0;
   int return_mispredicts = 0;
   int returns = 0;
+  int indirects = 0;
+  int indirect_mispredicts = 0;
   int launches = 0;
   int gated_launches = 0;
   int long_loop_launches = 0;
@@ -254,6 +256,7 @@ module tb_fetch;
   // decode redirect and record outputs, driven between edges
   initial begin
     predict.read_ftq                = 0;
+    predict.read_valid              = 0;
     predict.record_valid            = 0;
     predict.record_jalr             = 0;
     predict.record_call             = 0;
@@ -328,6 +331,7 @@ module tb_fetch;
       branch.target       = va((f.kind == COND) ? at(f.pc).target : next);
       branch.redirect_pc  = va(next);
       if (f.kind == RET) returns++;
+      if (f.kind == INDIRECT) indirects++;
       if (f.kind == COND && !at(f.pc).loop) begin
         // a per-branch two-bit counter, the baseline a history predictor must beat
         pattern_branches++;
@@ -344,6 +348,7 @@ module tb_fetch;
         if (f.pc == LoopStart + 28 && trip_count[f.pc] > 20 && trip_count[f.pc] < loop_trips - 1)
           loop_mispredicts_late++;
         if (f.kind == RET) return_mispredicts++;
+        if (f.kind == INDIRECT) indirect_mispredicts++;
         if (f.kind == COND && !at(f.pc).loop) pattern_mispredicts++;
         killed = 1;
         in_flight.delete();
@@ -519,6 +524,26 @@ module tb_fetch;
     end
   end
 
+  // front-end events
+  int event_returns = 0;
+  int event_return_hits = 0;
+  int event_indirects = 0;
+  int event_indirect_hits = 0;
+  int event_gated = 0;
+  int event_redirect_stalls = 0;
+  always @(posedge clk) begin
+    if (rst_n && resets_seen > 0) begin
+      event_returns += events.return_jump;
+      event_return_hits += events.return_hit;
+      event_indirects += events.indirect_jump;
+      event_indirect_hits += events.indirect_hit;
+      event_gated += events.filter_gated;
+      event_redirect_stalls += events.redirect_stall;
+      if (events.return_hit && !events.return_jump) fail("return hit without a return");
+      if (events.indirect_hit && !events.indirect_jump) fail("indirect hit without a jalr");
+    end
+  end
+
   // history repair: the first block after a mispredict is looked up, with the tagged tables,
   // under the history of the branch's block and the branch's own outcome
   bit [31:0] record_block_hist[BRQ_DEPTH];
@@ -612,6 +637,8 @@ module tb_fetch;
           pattern_mispredicts = 0;
           bimodal_mispredicts = 0;
           return_mispredicts = 0;
+          indirects = 0;
+          indirect_mispredicts = 0;
           loop_mispredicts_late = 0;
           long_loop_launches = 0;
           long_loop_gated = 0;
@@ -628,6 +655,7 @@ module tb_fetch;
         if (!ftq.flush) fail("first block after reset does not restart the icache");
       end
       predict.record_valid            = 0;
+      predict.read_valid              = 0;
       predict.redirect_valid          = 0;
       predict.release_valid           = 0;
       branch.valid                    = 0;
@@ -678,6 +706,7 @@ module tb_fetch;
       foreach (icache_pipe[i]) begin
         if (icache_pipe[i].ready_at == cycle + 1) begin
           predict.read_ftq = icache_pipe[i].ftq;
+          predict.read_valid = 1;
           #1;
           icache_pipe[i].pred_taken  = predict.pred_taken;
           icache_pipe[i].pred_offset = predict.pred_offset;
@@ -734,6 +763,23 @@ module tb_fetch;
     $display("array lookups checked %0d, history repairs checked %0d", lookups_checked,
              repairs_checked);
     if (lookups_checked == 0 || repairs_checked == 0) fail("no lookup or repair was checked");
+
+    // records train after commit, so the last few can be missing from the events
+    $display("events: returns %0d, hits %0d; indirect jumps %0d, hits %0d; gated %0d; redirect stalls %0d",
+             event_returns, event_return_hits, event_indirects, event_indirect_hits, event_gated,
+             event_redirect_stalls);
+    if (event_returns > returns || event_returns + 8 < returns)
+      fail("return events do not match the returns retired");
+    if (event_return_hits > returns - return_mispredicts ||
+        event_return_hits + 8 < returns - return_mispredicts)
+      fail("return-hit events do not match the returns predicted");
+    if (event_indirects > indirects || event_indirects + 8 < indirects)
+      fail("indirect-jump events do not match the jumps retired");
+    if (event_indirect_hits > indirects - indirect_mispredicts ||
+        event_indirect_hits + 8 < indirects - indirect_mispredicts)
+      fail("indirect-hit events do not match the jumps predicted");
+    if (event_gated == 0 || event_gated > gated_launches) fail("gated-block events out of range");
+    if (event_redirect_stalls < mispredicts) fail("too few redirect-stall cycles");
     if (errors == 0) $display("PASS tb_fetch");
     else $fatal(1, "FAIL tb_fetch: %0d errors", errors);
     $finish;
