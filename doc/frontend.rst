@@ -165,17 +165,18 @@ with the tagged tables like any other.
      - The branch record's history, with the branch's own bits shifted in
        when it was taken.
    * - Flush from commit
-     - The history after the youngest committed branch record. Taken jumps
-       that carry no record are not counted, so the history can differ from
-       the one a sequential run would have.
+     - The history after the youngest branch record that has trained the
+       predictor. Records train in order a few cycles after commit, and
+       taken jumps that carry no record are not counted, so this history
+       can differ from the one a sequential run would have.
    * - Decode redirect
      - The block's history from the FTQ, with the jump's bits shifted in
        when it is taken.
    * - Reset
      - Zero.
 
-The records' histories and outcomes are kept in flops beside the record
-RAM, because the RAM is read a cycle too late for the redirect.
+The records' histories are also kept in flops beside the record RAM,
+because the RAM is read a cycle too late for a mispredict.
 
 Decode
 ------

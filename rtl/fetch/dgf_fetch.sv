@@ -16,7 +16,6 @@ module dgf_fetch
 
   localparam int FtqPointerWidth = FTQ_IDX_W + 1;
   localparam int WaitLimit = 3;
-  localparam int PathBits = 5;
 
   typedef logic [FtqPointerWidth-1:0] ftq_pointer_t;
 
@@ -77,12 +76,6 @@ module dgf_fetch
   // history of each branch record, kept in flops so a mispredict repairs it in its own cycle
   hist_t record_hist[BRQ_DEPTH];
   logic [1:0] record_end[BRQ_DEPTH];
-  logic record_taken[BRQ_DEPTH];
-  // the path history takes only the low bits of a target
-  logic [PathBits-1:0] record_target[BRQ_DEPTH];
-  brq_idx_t committed_record;
-  logic [2:0] records_committed;
-  brq_idx_t youngest_committed;
 
   // p0
   vaddr_t next_pc_q;
@@ -266,15 +259,10 @@ module dgf_fetch
 
   assign repair_record = read_record;
 
-  // history of every record, written at allocation, and its outcome, written at resolution
   always_ff @(posedge clk) begin
     if (record_allocate) begin
       record_hist[allocate_index] <= allocate_record.hist;
       record_end[allocate_index]  <= allocate_record.offset[1:0];
-    end
-    if (branch.valid && branch.record_valid) begin
-      record_taken[branch.record]  <= branch.taken;
-      record_target[branch.record] <= branch.target.addr[PathBits:1];
     end
   end
 
@@ -284,29 +272,15 @@ module dgf_fetch
       branch.target.addr[VADDR_W-1:1]
   ) : record_hist[branch.record];
 
-  // history after the youngest committed record, for a flush from commit
-  always_comb begin
-    records_committed = '0;
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      records_committed = records_committed + 3'(commit.valid[i] && commit.record[i]);
-    end
-  end
-
-  assign youngest_committed = committed_record + BRQ_IDX_W'(records_committed) - 1'b1;
-
+  // history after the youngest record that has trained, for a flush from commit; records train
+  // in order a few cycles after they commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      committed_record <= '0;
-      committed_hist   <= '0;
-    end else begin
-      committed_record <= committed_record + BRQ_IDX_W'(records_committed);
-      if (records_committed != '0) begin
-        committed_hist <= record_taken[youngest_committed] ? push_history(
-            record_hist[youngest_committed],
-            TARGET_W'(record_end[youngest_committed]),
-            TARGET_W'(record_target[youngest_committed])
-        ) : record_hist[youngest_committed];
-      end
+      committed_hist <= '0;
+    end else if (train_data_valid) begin
+      committed_hist <= train_taken ?
+          push_history(read_record.hist, {read_record.block, read_record.offset}, train_target) :
+          read_record.hist;
     end
   end
 
