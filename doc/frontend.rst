@@ -198,3 +198,37 @@ resolution. A gated block is counted when it passes from P1 to P2. The
 redirect stall is counted from the cycle of a back-end redirect up to the
 cycle in which decode takes the first packet of the new path, which decode
 signals to fetch with ``read_valid`` on the prediction interface.
+
+Measured throughput and prediction
+----------------------------------
+
+The figures below come from the warm pass of each program, read from the
+core's own counters by ``make measure``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Program
+     - Figure
+     - Result
+   * - ``straight_line``
+     - Macro-ops a cycle on independent ALU instructions, half of them
+       16-bit, none fused (target 4)
+     - 2.96 (10,324 in 3,486 cycles)
+   * - ``interp``
+     - jalr targets, other than returns, given by the indirect predictor in
+       a switch-dispatched bytecode interpreter
+     - 70.3% (7,099 of 10,100)
+   * - ``calls``
+     - Return targets given by the return stack in recursive tree and
+       Fibonacci sums no deeper than 15 calls
+     - 96.8% (4,341 of 4,485)
+
+Straight-line ALU code falls short of four macro-ops a cycle because only
+three pipes execute plain ALU micro-ops (ALU0, ALU1 and ALU-BR), each one a
+cycle. Decode offers four macro-ops in nearly every cycle and rename passes
+them on, but the ALU queues fill, so dispatch takes four, four, three and
+one in a repeating pattern. Four a cycle needs a mix in which at least one
+macro-op in four goes to another pipe (a load, a store or a multiply) or is
+a zero idiom.

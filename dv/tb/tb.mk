@@ -110,10 +110,11 @@ $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))
 # the requirements' performance figures, from the core's own counters and the monitor
 #   make measure    IPC of the integer kernels (warm pass), chase's cycles a load, stream's
 #                   bytes a cycle at 40 cycles of memory latency, and the best-case cycles from a
-#                   mispredicted branch's F1 to correct-path F1
+#                   mispredicted branch's F1 to correct-path F1; macro-ops a cycle on straight-line
+#                   code, and the hit rates of the indirect predictor and the return stack
 MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
-MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
+MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency straight_line interp calls
 MEASURE_ARGS_stream := +mem_latency=40
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144
@@ -146,3 +147,12 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	  $(MEASURE_DIR)/stream.log
 	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
+	@awk '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
+	  END { printf "straight_line warm pass: %.2f macro-ops a cycle (%d instructions, one macro-op each, in %d cycles; target 4)\n", i / c, i, c }' \
+	  $(MEASURE_DIR)/straight_line.log
+	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
+	  END { printf "interp warm pass: the indirect predictor gave %d of %d jalr targets that are not returns (%.1f%%)\n", h, n, 100 * h / n }' \
+	  $(MEASURE_DIR)/interp.log
+	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
+	  END { printf "calls warm pass: the return stack gave %d of %d return targets (%.1f%%)\n", h, n, 100 * h / n }' \
+	  $(MEASURE_DIR)/calls.log
