@@ -21,7 +21,14 @@ module dgf_fetch_chk
     input logic                        train_grant,
     input logic                        p2_taken,
     input logic                        any_redirect,
-    input logic                        space_ok
+    input logic                        space_ok,
+    input logic                        p1_valid,
+    input logic                        p1_gated,
+    input logic                        p2_live,
+    input logic                        p2_prealloc,
+    input logic                        release_valid,
+    input ftq_idx_t                    release_ftq,
+    input logic                        release_has_branch
 );
 
   // icache handshake
@@ -73,5 +80,20 @@ module dgf_fetch_chk
 
   c_gated :
   cover property (@(posedge clk) disable iff (!rst_n) p0_launch && p0_gated);
+
+  // the filter never hides a branch: a block that decode finds a branch in was not gated
+  logic p2_gated;
+  logic gated_entry[FTQ_DEPTH];
+
+  always_ff @(posedge clk) begin
+    p2_gated <= p1_valid && p1_gated;
+    if (p2_live)
+      gated_entry[p2_prealloc?ftq_tail[FTQ_IDX_W-1:0]-1'b1 : ftq_tail[FTQ_IDX_W-1:0]] <= p2_gated;
+  end
+
+  a_filter_hides_no_branch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_valid && release_has_branch) |-> !gated_entry[release_ftq])
+  else $error("a block with a branch was predicted under the branch-free filter");
 
 endmodule
