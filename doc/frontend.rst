@@ -1,0 +1,234 @@
+Front end
+=========
+
+The front end is made of three units. dgf_fetch predicts one fetch block a
+cycle into the 16-entry fetch-target queue (FTQ), dgf_icache reads each block
+and delivers it as a 32-byte packet, and dgf_decode aligns the packets and
+decodes up to four macro-ops a cycle. A fetch block starts at any halfword
+and ends at its 32-byte boundary or at its first predicted-taken branch.
+
+Pipeline
+--------
+
+The table gives each stage with the cycle in which a branch passes it in the
+best case, counted from the cycle its block enters F1. It was traced with
+``dv/tests/cases/directed/mispredict_latency.S`` on the core, from the
+handshakes at each unit boundary.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 16 64
+
+   * - Stage
+     - Cycle
+     - Unit
+     - Work
+   * - P0 to P2
+     - before F1
+     - dgf_fetch
+     - Select the block address, read the predictor arrays, resolve the
+       exit and write the FTQ.
+   * - F1
+     - 0
+     - dgf_icache
+     - Take the block from the FTQ, read the tag and data arrays, look up
+       the ITLB.
+   * - F2
+     - 1
+     - dgf_icache
+     - Compare tags, select the way, load the packet register.
+   * - FB
+     - 2
+     - dgf_decode
+     - Take the packet into the two-packet fetch buffer with the block's
+       prediction, read from the FTQ by index.
+   * - D1
+     - 3
+     - dgf_decode
+     - Find instruction boundaries, join straddlers, pick four.
+   * - D2
+     - 4
+     - dgf_decode
+     - Expand RVC, decode, fuse, redirect a direct jump.
+   * - R1, R2
+     - 5, 6
+     - dgf_rename
+     - Map, take checkpoints.
+   * - DS
+     - 7
+     - dgf_dispatch
+     - Write the issue queue.
+   * - IS, RF1, RF2
+     - 8 to 10
+     - dgf_issue
+     - Select, allocate read ports, read the register file.
+   * - EX
+     - 11
+     - dgf_intex
+     - Resolve the branch.
+   * - WB
+     - 12
+     - dgf_intex
+     - Broadcast the outcome. A mispredict redirects fetch in the same
+       cycle, and the correct block enters F1 in this cycle.
+
+The packet register at the end of F2 and the fetch buffer add one stage to
+the front end. The redirect saves it back, because the redirect address goes
+from the branch broadcast through the FTQ's output multiplexer straight into
+the I-cache's F1 address. The best case from a mispredicted branch's F1 to
+the correct path's F1 is therefore 12 cycles. If the redirect is ever
+registered to relieve the F1 address path, the figure becomes 13.
+
+``make measure`` reports the best and average figure over every mispredict
+of ``mispredict_latency``. The probe (``dv/checkers/dgf_latency_probe.sv``)
+takes the branch's F1 from the FTQ handshake of its block, and the correct
+path's F1 from the redirect handshake, which can fall in the cycle of the
+branch broadcast.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure (``make measure``)
+     - Result
+     - Limit
+   * - Mispredicted branch's F1 to correct-path F1, best case
+     - 12 cycles
+     - 13 cycles
+   * - The same, average over the program's mispredicts
+     - 13 cycles
+     -
+
+Predictor
+---------
+
+The predictor looks up one block a cycle. In P0 it forms the array addresses
+from the block address and the speculative global history, in P1 the arrays
+are read and compared, and in P2 the exit and target are chosen and the block
+is written into the FTQ. A predicted-taken exit sends its target to P0 in
+P2, which leaves one bubble.
+
+The global history is a 32-bit path history. Every predicted-taken exit
+shifts two bits in at the low end, computed from the byte address ``e`` of
+the exit's last halfword and the target address ``t``:
+
+.. code-block:: none
+
+   h' = {h[29:0], e[2] ^ t[3] ^ t[5], e[1] ^ t[2] ^ t[4]}
+
+The array addresses are functions of the block address ``b`` (pc bits 47:5)
+and the history ``h``. ``fold(h, n)`` is the 8-bit value whose bit ``i`` is
+the XOR of every ``h[k]`` with ``k < n`` and ``k mod 8 = i``, and ``rotl``
+rotates an 8-bit value left by one bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Array
+     - Entries
+     - Index and tag
+   * - BTB, 4 ways
+     - 128 sets
+     - Index ``b[6:0]``, tag ``b[14:7]``.
+   * - Bimodal base
+     - 512
+     - Index ``b[8:0]``.
+   * - Tagged table ``k`` (0 to 3)
+     - 256 each
+     - History length ``n`` is 4, 8, 16 and 32. Index
+       ``b[7:0] ^ b[15:8] ^ fold(h, n)``, 8 bits. Tag
+       ``b[7:0] ^ rotl(fold(h, n)) ^ (37 * k mod 256)``, 8 bits.
+   * - Indirect targets
+     - 128
+     - Index ``b[6:0] ^ b[13:7] ^ fold(h, 16)[6:0]``, tag
+       ``b[14:7] ^ h[7:0]``.
+
+Each entry of a tagged table holds an 8-bit tag, a useful bit and a 3-bit
+counter for each of the 16 halfwords of the block. The longest table whose
+tag matches gives the direction, and the bimodal base gives it when none
+does. A BTB fix made after a decode redirect is written with a history of
+zero.
+
+The FTQ keeps the history at the start of each block, and every branch
+record copies it from the FTQ. On a redirect the history for the first block
+of the new path is set in the redirect cycle, so that block is predicted
+with the tagged tables like any other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Redirect
+     - History for the first block of the new path
+   * - Mispredict from the back end
+     - The branch record's history, with the branch's own bits shifted in
+       when it was taken.
+   * - Flush from commit
+     - The history after the youngest branch record that has trained the
+       predictor. Records train in order a few cycles after commit, and
+       taken jumps that carry no record are not counted, so this history
+       can differ from the one a sequential run would have.
+   * - Decode redirect
+     - The block's history from the FTQ, with the jump's bits shifted in
+       when it is taken.
+   * - Reset
+     - Zero.
+
+The records' histories are also kept in flops beside the record RAM,
+because the RAM is read a cycle too late for a mispredict.
+
+Decode
+------
+
+Decode raises an illegal-instruction exception for every encoding that the
+ISA does not define, and for LR with a nonzero rs2 field. FENCE and FENCE.I
+ignore their rs1 and rd fields and write no register. A FENCE whose fm field
+is reserved, or whose fm selects TSO with sets other than RW and RW, acts as
+an ordinary fence with its predecessor and successor sets.
+
+Events
+------
+
+dgf_fetch drives the front-end events of the performance counters (events 9
+to 14 and 25 of the CSR chapter). A committed jalr or return is counted when
+its branch record trains the predictor, which happens in order a few cycles
+after commit, and it counts as a hit when it was not mispredicted at
+resolution. A gated block is counted when it passes from P1 to P2. The
+redirect stall is counted from the cycle of a back-end redirect up to the
+cycle in which decode takes the first packet of the new path, which decode
+signals to fetch with ``read_valid`` on the prediction interface.
+
+Measured throughput and prediction
+----------------------------------
+
+The figures below come from the warm pass of each program, read from the
+core's own counters by ``make measure``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Program
+     - Figure
+     - Result
+   * - ``straight_line``
+     - Macro-ops a cycle on independent ALU instructions, half of them
+       16-bit, none fused (target 4)
+     - 2.96 (10,324 in 3,486 cycles)
+   * - ``interp``
+     - jalr targets, other than returns, given by the indirect predictor in
+       a switch-dispatched bytecode interpreter
+     - 70.3% (7,099 of 10,100)
+   * - ``calls``
+     - Return targets given by the return stack in recursive tree and
+       Fibonacci sums no deeper than 15 calls
+     - 96.8% (4,341 of 4,485)
+
+Straight-line ALU code falls short of four macro-ops a cycle because only
+three pipes execute plain ALU micro-ops (ALU0, ALU1 and ALU-BR), each one a
+cycle. Decode offers four macro-ops in nearly every cycle and rename passes
+them on, but the ALU queues fill, so dispatch takes four, four, three and
+one in a repeating pattern. Four a cycle needs a mix in which at least one
+macro-op in four goes to another pipe (a load, a store or a multiply) or is
+a zero idiom.
