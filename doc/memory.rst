@@ -27,7 +27,7 @@ Load and store queue
   needs.
 * A STA searches the load queue for younger loads that overlap its bytes
   and have already made their own store-queue search, including loads in
-  DC1 and DC2 in that cycle. It marks them, and a marked load flushes
+  DC1, DC2 and DC3 in that cycle. It marks them, and a marked load flushes
   itself and everything younger when it reaches the ROB head.
 * A load writes its address into the load queue in AG, the cycle before
   its DC1 search. A STA in the same cycle as the load's DC1 therefore
@@ -37,6 +37,114 @@ Load and store queue
   cache.
 * An I/O load waits until it is the oldest instruction and no older store
   remains in the store queue, and never forwards.
+
+Store-set predictor
+~~~~~~~~~~~~~~~~~~~
+
+A load issues ahead of every older store whose address is unknown, except
+the one store that the store-set predictor names for it. The predictor has
+two tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Table
+     - Contents
+   * - Store-set ID table (SSIT)
+     - 1,024 entries, each a valid bit and a 5-bit set ID, indexed by
+       ``pc[10:1] ^ pc[20:11]`` of the load or store. Eight entries share a
+       64-bit row, and four copies serve the four dispatch slots.
+   * - Last-fetched-store table (LFST)
+     - 32 entries, one per set ID, each a valid bit and the store-queue ID
+       of the youngest store of the set that has been dispatched and whose
+       address is not yet known.
+
+The SSIT is read with the pcs of the loads and stores that dispatch
+accepts in DS. In the next cycle the LFST is read and written in program
+order across the group:
+
+* A load in a valid set takes the set's LFST entry, or the store-queue ID
+  of an older store of the same set in its own group, as its named store.
+* A store in a valid set takes the set's entry in the same way as its
+  predecessor, and then becomes the set's entry.
+* A load or store without a valid SSIT entry names nothing.
+
+An LFST entry is cleared when its store's address pass writes the store
+queue, when a mispredict kills its store, and on every flush. An entry
+therefore never names a store that has drained or been squashed, and a
+store-queue ID that is reused cannot be waited on.
+
+In DC1 a load whose named store is still in the store queue with its
+address unknown goes to sleep. It wakes when that store's address pass
+writes the store queue, and it then searches the store queue again, so it
+also waits for the store's data when their bytes overlap. No other older
+store holds it back. The address pass of a store whose predecessor's
+address is still unknown waits in the same way, so the stores of one set
+write their addresses in program order and a load that waits for the
+youngest of them never passes an older one.
+
+Violations
+~~~~~~~~~~
+
+Every STA that completes searches the load queue as stated above. This
+includes the STA of SC and of AMOs, and the second pass of a split store,
+which searches both doublewords. A load matches when any byte it read,
+from the cache or forwarded, is written by the store. The page number is
+not compared, so a match in another page costs a refetch but is never
+missed. The oldest matching load is marked and completes with the replay
+flag. When it reaches the ROB head, it and every younger macro-op are
+flushed and fetch restarts at its pc. This is not a trap: no CSR is
+written and the load does not retire.
+
+The flush trains the predictor with the load's pc and the pc of the store
+whose STA marked the load (the latest such store when several did):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - SSIT entries before training
+     - Result
+   * - Neither valid
+     - Both take the next set ID of a 5-bit round-robin counter.
+   * - One valid
+     - The other takes its set ID.
+   * - Both valid
+     - Both take the lower of the two set IDs, which merges the sets.
+
+The SSIT is cleared every 65,536 committed macro-ops (a fused pair counts
+once) and after reset. A clear writes one row a cycle for 128 cycles, and
+during a clear every lookup names nothing and a training is dropped. A
+training that arrives while another one is in progress is also dropped.
+
+Events
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Event
+     - Pulsed when
+   * - 15
+     - a load marked by a STA is flushed at the ROB head (once a flush).
+   * - 16
+     - a load goes to sleep in DC2 because its named store's address is
+       unknown (once each time).
+   * - 17
+     - a load goes to sleep in DC2 because an older store that writes one
+       of its bytes has no data yet (once each time).
+
+Misaligned accesses
+~~~~~~~~~~~~~~~~~~~
+
+A load or store to main memory that crosses a doubleword waits until it
+is the oldest macro-op and then runs as two passes, the lower doubleword
+first. Each half is translated and checked on its own. A fault in either
+half of a store faults the whole store before any byte becomes drainable,
+and ``xtval`` holds the lowest address of the half that failed. A
+misaligned access to an I/O region takes an access fault.
 
 Store drain
 ~~~~~~~~~~~
