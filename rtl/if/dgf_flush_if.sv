@@ -5,7 +5,9 @@ interface dgf_flush_if;
 
   logic   valid;
   vaddr_t pc;
+  // the flush refetches a load marked by a memory-ordering violation
+  logic   replay;
 
-  modport rob(output valid, output pc);
-  modport sink(input valid, input pc);
+  modport rob(output valid, output pc, output replay);
+  modport sink(input valid, input pc, input replay);
 endinterface

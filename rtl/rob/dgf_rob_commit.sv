@@ -89,6 +89,7 @@ module dgf_rob_commit
   vaddr_t                         flush_stage_pc;
   logic                           flush_out;
   vaddr_t                         flush_out_pc;
+  logic        [             2:0] flush_replay_stages;
   logic                           flush_target_stage;
   logic                           flush_target_from_csr;
   xlen_t                          flush_target;
@@ -154,6 +155,7 @@ module dgf_rob_commit
   logic                      take_xret;
   logic                      flush_now;
   logic                      flush_from_csr;
+  logic                      flush_replay;
   vaddr_t                    flush_pc;
   logic                      write_now;
   logic                      illegal_here;
@@ -184,6 +186,7 @@ module dgf_rob_commit
     take_xret      = 1'b0;
     flush_now      = 1'b0;
     flush_from_csr = 1'b0;
+    flush_replay   = 1'b0;
     flush_pc       = entry_next_pc;
     write_now      = 1'b0;
     csr_commit     = 1'b0;
@@ -195,8 +198,9 @@ module dgf_rob_commit
           state_next = HEAD_ARM;
         end else if (present[0] && event_here[0]) begin
           if (event_q.replay) begin
-            flush_now = 1'b1;
-            flush_pc  = entry.pc;
+            flush_now    = 1'b1;
+            flush_replay = 1'b1;
+            flush_pc     = entry.pc;
           end else begin
             take_trap = 1'b1;
             take_code = event_q.cause;
@@ -447,11 +451,13 @@ module dgf_rob_commit
       flush_stage         <= 1'b0;
       flush_target_stage  <= 1'b0;
       flush_out           <= 1'b0;
+      flush_replay_stages <= '0;
       redirect_full_valid <= 1'b0;
     end else begin
-      flush_stage        <= flush_now;
-      flush_target_stage <= flush_stage;
-      flush_out          <= flush_target_stage;
+      flush_replay_stages <= {flush_replay_stages[1:0], flush_replay && flush_now};
+      flush_stage         <= flush_now;
+      flush_target_stage  <= flush_stage;
+      flush_out           <= flush_target_stage;
       if (flush_target_stage && flush_target_from_csr) begin
         redirect_full_valid <= vaddr_from_full(flush_target).invalid;
       end else if (jump_full_valid) begin
@@ -471,6 +477,7 @@ module dgf_rob_commit
 
   assign flush.valid = flush_out;
   assign flush.pc    = flush_out_pc;
+  assign flush.replay = flush_replay_stages[2];
 
   // fences
   logic               sfence_vaddr_valid;
