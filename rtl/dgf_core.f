@@ -81,6 +81,7 @@ rtl/fpu/dgf_fpu_fma.sv
 rtl/fpu/dgf_fpu_fp1.sv
 rtl/fpu/dgf_fpu_round.sv
 rtl/lsu/dgf_lsu.sv
+rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv
 rtl/lsu/dgf_lsu_lq.sv
 rtl/lsu/dgf_lsu_sq.sv

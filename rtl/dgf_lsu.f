@@ -13,10 +13,14 @@ rtl/if/dgf_fence_if.sv
 rtl/if/dgf_csr_if.sv
 rtl/if/dgf_trace_if.sv
 rtl/if/dgf_event_if.sv
+rtl/common/dgf_ram_macro_pkg.sv
+rtl/common/dgf_ram_1r1w_macro.sv
+rtl/common/dgf_ram_1r1w.sv
 rtl/common/dgf_clock_gate.sv
 rtl/mmu/dgf_tlb.sv
 rtl/lsu/dgf_lsu_pkg.sv
 rtl/lsu/dgf_lsu_lq.sv
 rtl/lsu/dgf_lsu_sq.sv
+rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv
 rtl/lsu/dgf_lsu.sv

@@ -51,7 +51,7 @@ module dgf_lsu
 
   // bypass: a result is taken from its write port in the cycle it is written
   xlen_t [NUM_INT_WB-1:0] int_results;
-  xlen_t [NUM_FP_WB-1:0] fp_results;
+  xlen_t [ NUM_FP_WB-1:0] fp_results;
 
   assign int_results[IWB_ALU0]   = wb_alu0.data;
   assign int_results[IWB_ALU1]   = wb_alu1.data;
@@ -73,7 +73,7 @@ module dgf_lsu
   xlen_t ld_bypass;
   assign ld_bypass = int_result(exec_ld.src1_port, int_results);
 
-  assign exec_ld.busy  = 1'b0;
+  assign exec_ld.busy = 1'b0;
   assign exec_sta.busy = 1'b0;
   assign exec_std.busy = 1'b0;
 
@@ -204,6 +204,78 @@ module dgf_lsu
   logic std_valid;
   xlen_t std_data;
 
+  // store-set predictor
+  logic [RENAME_WIDTH-1:0][SSIT_PC_W-1:0] lookup_pc;
+  set_name_t [QUEUE_WRITES-1:0] load_name;
+  set_name_t [QUEUE_WRITES-1:0] store_name;
+  logic [LQ_IDX_W-1:0] named_query;
+  logic named_valid;
+  sq_id_t named_sq;
+  logic [SQ_DEPTH-1:0] addr_known;
+  logic [SQ_IDX_W-1:0] pred_query;
+  logic pred_named;
+  sq_id_t pred_sq;
+  logic sta_known;
+  logic [SQ_IDX_W-1:0] sta_known_sq;
+  logic search_hit;
+  lq_id_t search_hit_lq;
+  logic [SSIT_IDX_W-1:0] marking_store_index;
+  logic set_wait_event;
+  logic data_wait_event;
+
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++)
+    lookup_pc[slot] = lsq_alloc.op[slot].m.pc.addr[SSIT_PC_W:1];
+  end
+
+  // the oldest load that a store has marked, and the store that marked it
+  typedef struct packed {
+    logic                  valid;
+    lq_id_t                lq;
+    logic [SSIT_IDX_W-1:0] store;
+  } violation_t;
+
+  violation_t violation;
+  logic violation_kept;
+
+  assign violation_kept = violation.valid && !(kill_valid && !lq_before(violation.lq, branch.lq));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush.valid) begin
+      violation.valid <= 1'b0;
+    end else if (search_hit && (!violation_kept || lq_before(search_hit_lq, violation.lq))) begin
+      violation.valid <= 1'b1;
+      violation.lq    <= search_hit_lq;
+      violation.store <= marking_store_index;
+    end else if (!violation_kept) begin
+      violation.valid <= 1'b0;
+    end
+  end
+
+  dgf_lsu_storeset u_storeset (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .lookup_load      (lsq_alloc.ld_valid),
+      .lookup_store     (lsq_alloc.st_valid),
+      .lookup_pc        (lookup_pc),
+      .next_lq          (lsq_alloc.next_lq),
+      .next_sq          (lsq_alloc.next_sq),
+      .kill_valid       (kill_valid),
+      .kill_lq          (branch.lq),
+      .kill_sq          (branch.sq),
+      .flush            (flush.valid),
+      .commit_valid     (commit.valid),
+      .sta_known        (sta_known),
+      .sta_known_sq     (sta_known_sq),
+      .train_valid      (flush.valid && flush.replay && violation.valid),
+      .train_load_pc    (flush.pc.addr[SSIT_PC_W:1]),
+      .train_store_index(violation.store),
+      .store_index_sq   (sta_known_sq),
+      .store_index      (marking_store_index),
+      .load_name        (load_name),
+      .store_name       (store_name)
+  );
+
   // store address stages: SA0 adds, SA1 translates, SA2 writes the queue
   typedef struct packed {
     logic               valid;
@@ -219,6 +291,8 @@ module dgf_lsu
     rob_id_t            rob;
     preg_t              pdst;
     logic               pdst_valid;
+    logic               pred_named;
+    sq_id_t             pred_sq;
   } store_stage_t;
 
   store_stage_t sa0;
@@ -288,6 +362,12 @@ module dgf_lsu
       .flush            (flush.valid),
       .fill             (fill),
       .update           (lq_update),
+      .set_write        (load_name),
+      .named_query      (named_query),
+      .named_valid      (named_valid),
+      .named_sq         (named_sq),
+      .sta_known        (sta_known),
+      .sta_known_sq     (sta_known_sq),
       .frontier         (frontier),
       .sq_head          (sq_head),
       .data_event       (data_event),
@@ -311,6 +391,8 @@ module dgf_lsu
       .pipe_lq          (pipe_lq),
       .mark_report      (mark_report),
       .mark_rob         (mark_rob),
+      .search_hit       (search_hit),
+      .search_hit_lq    (search_hit_lq),
       .completing_lq    (completing_lq),
       .completing_marked(completing_marked)
   );
@@ -334,6 +416,13 @@ module dgf_lsu
       .std_rob             (exec_std.uop.rob),
       .data_event          (data_event),
       .data_event_sq       (data_event_sq),
+      .set_write           (store_name),
+      .sta_known           (sta_known),
+      .sta_known_sq        (sta_known_sq),
+      .pred_query          (pred_query),
+      .pred_named          (pred_named),
+      .pred_sq             (pred_sq),
+      .addr_known          (addr_known),
       .walk_pending        (walk_pending),
       .retry_take          (retry_take),
       .retry               (retry),
@@ -452,8 +541,15 @@ module dgf_lsu
       .forward_std_sq(forward_std_sq),
       .forward_atomic(forward_atomic),
       .forward_atomic_sq(forward_atomic_sq),
-      .frontier(frontier),
       .sq_head(sq_head),
+      .named_query(named_query),
+      .named_valid(named_valid),
+      .named_sq(named_sq),
+      .addr_known(addr_known),
+      .sta_known(sta_known),
+      .sta_known_sq(sta_known_sq),
+      .set_wait_event(set_wait_event),
+      .data_wait_event(data_wait_event),
       .head_valid(commit.head_valid),
       .head(commit.head),
       .head_idle(head_idle),
@@ -503,12 +599,14 @@ module dgf_lsu
 
   // store data
   function automatic logic store_dies(sq_id_t id, logic kill_now, sq_id_t kill_id, logic flush_now);
-    return flush_now || (kill_now && !sq_older(id, kill_id));
+    return flush_now || (kill_now && !sq_before(id, kill_id));
   endfunction
 
-  assign std_data = !exec_std.src2_bypass ? exec_std.src2 :
-      exec_std.uop.psrc2_fp ? fp_result(exec_std.src2_port, fp_results) :
-                              int_result(exec_std.src2_port, int_results);
+  assign std_data = !exec_std.src2_bypass ? exec_std.src2 : exec_std.uop.psrc2_fp ? fp_result(
+      exec_std.src2_port, fp_results
+  ) : int_result(
+      exec_std.src2_port, int_results
+  );
   assign std_valid = exec_std.valid && !store_dies(
       exec_std.uop.sq, kill_valid, branch.sq, flush.valid
   );
@@ -518,8 +616,9 @@ module dgf_lsu
   xlen_t sta_sum;
 
   // an amo carries aq and rl in imm, so its offset is zero
-  assign sta_base = exec_sta.src1_bypass ? int_result(exec_sta.src1_port, int_results) :
-                                           exec_sta.src1;
+  assign sta_base = exec_sta.src1_bypass ? int_result(
+      exec_sta.src1_port, int_results
+  ) : exec_sta.src1;
   assign sta_offset = (exec_sta.uop.f.fu == FU_AMO) ? '0 :
       {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
   assign sta_sum = sta_base + sta_offset;
@@ -560,10 +659,14 @@ module dgf_lsu
     end
   end
 
+  assign pred_query = sa0.sq.idx;
+
   always_ff @(posedge clk) begin
     if (!rst_n) sa1.valid <= 1'b0;
     else sa1.valid <= sa0.valid && !store_dies(sa0.sq, kill_valid, branch.sq, flush.valid);
     sa1[$bits(store_stage_t)-2:0] <= sa0[$bits(store_stage_t)-2:0];
+    sa1.pred_named <= pred_named && ((sa0.pass == SPASS_NORMAL) || (sa0.pass == SPASS_RETRY));
+    sa1.pred_sq <= pred_sq;
   end
 
   // SA1
@@ -581,6 +684,14 @@ module dgf_lsu
   xlen_t sa1_tval;
 
   logic sa1_bad;
+  logic sa1_order_wait;
+
+  // an older store of the same set still without its address holds this one back
+  assign sa1_order_wait = sa1.pred_named && sq_before(
+      sa1.pred_sq, sa1.sq
+  ) && !sq_before(
+      sa1.pred_sq, sq_head
+  ) && !addr_known[sa1.pred_sq.idx] && !(sta_known && (sa2.sq.idx == sa1.pred_sq.idx));
 
   assign sa1_bad = sa1.bad || ((sa1.pass == SPASS_NORMAL) && out_of_range(
       sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
@@ -599,7 +710,7 @@ module dgf_lsu
   assign sa1_access = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi : sa1.vaddr;
   assign sa1_paddr = {tlb_ppn[1], sa1_access[PAGE_OFFSET_W-1:0]};
 
-  assign tlb_valid[1] = sa1.valid && !sa1_bad &&
+  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_order_wait &&
       !(sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY));
   assign tlb_vpn[1] = sa1_access[VADDR_W-1:PAGE_OFFSET_W];
   assign tlb_dirty = {sa1_at_head, 1'b0};
@@ -627,6 +738,8 @@ module dgf_lsu
       sa1_fault = 1'b1;
       sa1_cause = sa1.bad ? sa1.cause :
           translating(ls_priv, satp_mode) ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+    end else if (sa1_order_wait) begin
+      sa1_result.wait_kind = STA_ORDER;
     end else if (sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY)) begin
       sa1_result.wait_kind = STA_SPLIT;
     end else if (!tlb_hit[1]) begin
@@ -685,6 +798,8 @@ module dgf_lsu
       sa2.write.addr[2:0], sa2.write.size, 1'b1
   ) : 8'h00;
   assign sta_search_valid = sa2_live && sa2.write.done;
+  assign sta_known = sta_search_valid;
+  assign sta_known_sq = sa2.sq.idx;
   assign sa2_complete = sa2_live && (sa2.fault || (sa2.write.done && !sa2.write.atomic));
 
   always_comb begin
@@ -746,8 +861,8 @@ module dgf_lsu
 
   // head unit: io loads, lr, sc and amos at the rob head
 
-  assign atomic_start = atomic.valid && head_idle && !head_start.valid && !flush.valid;
-  assign head_request = (head_state == HEAD_REQUEST);
+  assign atomic_start   = atomic.valid && head_idle && !head_start.valid && !flush.valid;
+  assign head_request   = (head_state == HEAD_REQUEST);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -853,8 +968,16 @@ module dgf_lsu
   end
 
   // memory ordering events
-  assign events.order_violation = 1'b0;
-  assign events.store_set_wait  = 1'b0;
-  assign events.store_data_wait = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events.order_violation <= 1'b0;
+      events.store_set_wait  <= 1'b0;
+      events.store_data_wait <= 1'b0;
+    end else begin
+      events.order_violation <= flush.valid && flush.replay;
+      events.store_set_wait  <= set_wait_event;
+      events.store_data_wait <= data_wait_event;
+    end
+  end
 
 endmodule

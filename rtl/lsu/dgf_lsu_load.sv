@@ -69,8 +69,17 @@ module dgf_lsu_load
     input  sq_id_t                     forward_std_sq,
     input  logic                       forward_atomic,
     input  sq_id_t                     forward_atomic_sq,
-    input  sq_id_t                     frontier,
     input  sq_id_t                     sq_head,
+
+    // named store of the load in AG, and the store addresses known
+    output logic   [LQ_IDX_W-1:0] named_query,
+    input  logic                  named_valid,
+    input  sq_id_t                named_sq,
+    input  logic   [SQ_DEPTH-1:0] addr_known,
+    input  logic                  sta_known,
+    input  logic   [SQ_IDX_W-1:0] sta_known_sq,
+    output logic                  set_wait_event,
+    output logic                  data_wait_event,
 
     // rob head
     input logic    head_valid,
@@ -145,7 +154,7 @@ module dgf_lsu_load
 
   function automatic logic dies(pass_e pass, lq_id_t lq, logic kill_now, lq_id_t kill_id,
                                 logic flush_now);
-    return flush_now || (kill_now && (pass != PASS_ATOMIC) && !lq_older(lq, kill_id));
+    return flush_now || (kill_now && (pass != PASS_ATOMIC) && !lq_before(lq, kill_id));
   endfunction
 
   // announce: the atomic result first, then load queue replays
@@ -281,12 +290,20 @@ module dgf_lsu_load
   paddr_t paddr;
   logic access_misaligned;
   logic head_ok;
-  logic frontier_ok;
+  logic set_wait;
+  logic dc1_named;
+  sq_id_t dc1_named_sq;
+  sq_id_t dc2_named_sq;
+  logic dc2_named_seen;
+
+  assign named_query = ag.lq.idx;
 
   always_ff @(posedge clk) begin
     if (!rst_n) dc1.valid <= 1'b0;
     else dc1.valid <= ag_live;
     dc1[$bits(stage_t)-2:0] <= ag[$bits(stage_t)-2:0];
+    dc1_named               <= named_valid && (ag.pass == PASS_NORMAL);
+    dc1_named_sq            <= named_sq;
   end
 
   logic dc1_bad;
@@ -300,7 +317,12 @@ module dgf_lsu_load
   assign paddr = {tlb_ppn, dc1.access[PAGE_OFFSET_W-1:0]};
   assign access_misaligned = misaligned(dc1.vaddr[2:0], dc1.size);
   assign head_ok = head_valid && (head == dc1.rob) && (sq_head == dc1.sq) && head_idle;
-  assign frontier_ok = !sq_older(frontier, dc1.sq);
+  // only the store that the predictor names holds the load back
+  assign set_wait = dc1_named && sq_before(
+      dc1_named_sq, dc1.sq
+  ) && !sq_before(
+      dc1_named_sq, sq_head
+  ) && !addr_known[dc1_named_sq.idx];
 
   always_comb begin
     verdict = '{fault: 1'b0, sleep: 1'b0, reason: WAIT_STA, head_op: 1'b0, started: 1'b0};
@@ -326,7 +348,7 @@ module dgf_lsu_load
       end else if (crosses(dc1.vaddr[2:0], dc1.size) && dc1.pass == PASS_NORMAL) begin
         verdict.sleep  = 1'b1;
         verdict.reason = WAIT_HEAD;
-      end else if (!frontier_ok) begin
+      end else if (set_wait) begin
         verdict.sleep  = 1'b1;
         verdict.reason = WAIT_STA;
       end
@@ -392,6 +414,8 @@ module dgf_lsu_load
     dc2_reason              <= verdict.reason;
     dc2_head_op             <= verdict.head_op;
     forward_match           <= search_match;
+    dc2_named_sq            <= dc1_named_sq;
+    dc2_named_seen          <= sta_known && (sta_known_sq == dc1_named_sq.idx);
   end
 
   assign dc2_live   = dc2.valid && !dies(dc2.pass, dc2.lq, kill_valid, kill_lq, flush);
@@ -420,6 +444,13 @@ module dgf_lsu_load
       go = 1'b1;
     end else if (dc2_sleep) begin
       stop.valid = 1'b1;
+      if (dc2_reason == WAIT_STA) begin
+        stop.wait_tag = dc2_named_sq;
+        // the address that the load waits for was written while it was deciding
+        if (dc2_named_seen || (sta_known && (sta_known_sq == dc2_named_sq.idx))) begin
+          stop.state = LQ_READY;
+        end
+      end
     end else if (!translated(dc2.pass)) begin
       go = 1'b1;
     end else if (forward_atomic) begin
@@ -443,6 +474,8 @@ module dgf_lsu_load
   end
 
   assign update[0] = stop;
+  assign set_wait_event = stop.valid && (stop.reason == WAIT_STA) && !dc2_head_op;
+  assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
   assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault);
   assign load_cancel_pdst = dc2.pdst;
   assign load_cancel_fp = dc2.pdst_fp;

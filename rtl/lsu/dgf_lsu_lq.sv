@@ -22,6 +22,14 @@ module dgf_lsu_lq
     input lq_fill_t         fill,
     input lq_update_t [1:0] update,
 
+    // named stores from the store-set predictor
+    input  set_name_t [QUEUE_WRITES-1:0] set_write,
+    input  logic      [    LQ_IDX_W-1:0] named_query,
+    output logic                         named_valid,
+    output sq_id_t                       named_sq,
+    input  logic                         sta_known,
+    input  logic      [    SQ_IDX_W-1:0] sta_known_sq,
+
     // wake events
     input sq_id_t                 frontier,
     input sq_id_t                 sq_head,
@@ -50,6 +58,8 @@ module dgf_lsu_lq
     input  logic    [              2:0][LQ_IDX_W-1:0] pipe_lq,
     output logic                                      mark_report,
     output rob_id_t                                   mark_rob,
+    output logic                                      search_hit,
+    output lq_id_t                                    search_hit_lq,
     input  logic    [     LQ_IDX_W-1:0]               completing_lq,
     output logic                                      completing_marked
 );
@@ -68,6 +78,7 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0]             bus_error;
   logic       [LQ_DEPTH-1:0]             mark;
   logic       [LQ_DEPTH-1:0]             has_addr;
+  logic       [LQ_DEPTH-1:0]             named;
 
   // entry contents
   logic       [ VADDR_W-1:0]             vaddr         [LQ_DEPTH];
@@ -79,6 +90,7 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0]             pdst_fp;
   rob_id_t                               rob           [LQ_DEPTH];
   sq_id_t                                sq            [LQ_DEPTH];
+  sq_id_t                                named_store   [LQ_DEPTH];
 
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
@@ -162,12 +174,16 @@ module dgf_lsu_lq
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
       case (reason[e])
-        WAIT_STA:    wakes[e] = !sq_older(frontier, sq[e]);
+        // the named store's address pass, or the frontier or the head passing it
+        WAIT_STA: begin
+          wakes[e] = (sta_known && (sta_known_sq == wait_tag[e][SQ_IDX_W-1:0])) || sq_before(
+              sq_id_t'(wait_tag[e]), frontier) || sq_before(sq_id_t'(wait_tag[e]), sq_head);
+        end
         WAIT_STD: begin
           wakes[e] = (data_event && (data_event_sq == wait_tag[e][SQ_IDX_W-1:0])) ||
-              sq_older(sq_id_t'(wait_tag[e]), sq_head);
+              sq_before(sq_id_t'(wait_tag[e]), sq_head);
         end
-        WAIT_ATOMIC: wakes[e] = sq_older(sq_id_t'(wait_tag[e]), sq_head);
+        WAIT_ATOMIC: wakes[e] = sq_before(sq_id_t'(wait_tag[e]), sq_head);
         WAIT_FILL:   wakes[e] = refill_valid && (refill_mshr == wait_tag[e][DC_MSHR_W-1:0]);
         WAIT_TLB:    wakes[e] = !walk_pending;
         // only the oldest load can be the oldest macro-op
@@ -243,7 +259,7 @@ module dgf_lsu_lq
       same = same || ((vaddr[e][PAGE_OFFSET_W-1:3] == search_key + 9'd1) &&
                       |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_hi_lanes));
       hit[e] = search_valid && valid[e] && has_addr[e] && !split[e] && same &&
-          sq_older(search_sq, sq[e]) && (done_mask[e] || in_pipe[e]);
+          sq_before(search_sq, sq[e]) && (done_mask[e] || in_pipe[e]);
     end
   end
 
@@ -255,6 +271,17 @@ module dgf_lsu_lq
     mark_report = |done_hit;
     mark_rob    = rob[encode(oldest)];
   end
+
+  always_comb begin
+    lq_idx_t first;
+    first              = encode(first_from(hit, head_id.idx));
+    search_hit         = |hit;
+    search_hit_lq.idx  = first;
+    search_hit_lq.wrap = (first >= head_id.idx) ? head_id.wrap : !head_id.wrap;
+  end
+
+  assign named_valid = named[named_query];
+  assign named_sq    = named_store[named_query];
 
   assign completing_marked = mark[completing_lq] || hit[completing_lq];
 
@@ -291,9 +318,14 @@ module dgf_lsu_lq
         bus_error[e] <= 1'b0;
         mark[e]      <= 1'b0;
         has_addr[e]  <= 1'b0;
+        named[e]     <= 1'b0;
       end else if (killed[e] || released[e]) begin
         valid[e] <= 1'b0;
       end else begin
+        for (int w = 0; w < QUEUE_WRITES; w++) begin
+          if (set_write[w].valid && (set_write[w].lq == lq_idx_t'(e)))
+            named[e] <= set_write[w].named;
+        end
         if (fill.valid && (fill.lq == lq_idx_t'(e))) has_addr[e] <= 1'b1;
         if (hit[e]) mark[e] <= 1'b1;
 
@@ -329,6 +361,10 @@ module dgf_lsu_lq
   // entry contents, not reset
   always_ff @(posedge clk) begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
+      for (int w = 0; w < QUEUE_WRITES; w++) begin
+        if (set_write[w].valid && (set_write[w].lq == lq_idx_t'(e)))
+          named_store[e] <= set_write[w].sq;
+      end
       if (fill.valid && (fill.lq == lq_idx_t'(e))) begin
         vaddr[e]         <= fill.vaddr;
         size[e]          <= fill.size;

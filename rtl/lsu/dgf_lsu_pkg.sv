@@ -4,6 +4,23 @@ package dgf_lsu_pkg;
   localparam int DW_W = PADDR_W - 3;
   localparam int VDW_W = VADDR_W - 3;
 
+  // store-set predictor
+  localparam int SSIT_ENTRIES = 1024;
+  localparam int SSIT_IDX_W = 10;
+  localparam int SSIT_PC_W = 20;
+  localparam int SSID_W = 5;
+  localparam int SSID_COUNT = 32;
+  localparam int SSIT_CLEAR_W = 16;
+
+  // a load's named store, or a store's predecessor in its set
+  typedef struct packed {
+    logic                valid;
+    logic [LQ_IDX_W-1:0] lq;
+    logic [SQ_IDX_W-1:0] self;
+    logic                named;
+    sq_id_t              sq;
+  } set_name_t;
+
   // what a trip down the load pipe does
   typedef enum logic [2:0] {
     PASS_NORMAL    = 3'd0,
@@ -34,11 +51,12 @@ package dgf_lsu_pkg;
   } lq_state_e;
 
   // address-side work of a store still to be done
-  typedef enum logic [1:0] {
-    STA_NONE  = 2'd0,  // not executed, or executed
-    STA_TLB   = 2'd1,
-    STA_DIRTY = 2'd2,
-    STA_SPLIT = 2'd3
+  typedef enum logic [2:0] {
+    STA_NONE  = 3'd0,  // not executed, or executed
+    STA_TLB   = 3'd1,
+    STA_DIRTY = 3'd2,
+    STA_SPLIT = 3'd3,
+    STA_ORDER = 3'd4   // an older store of its set has no address yet
   } sta_wait_e;
 
   typedef enum logic [2:0] {
@@ -264,6 +282,16 @@ package dgf_lsu_pkg;
 
   function automatic sq_id_t sq_add(sq_id_t id, logic [2:0] steps);
     return sq_id_t'(id + (SQ_IDX_W + 1)'(steps));
+  endfunction
+
+  // age order that also holds a full queue apart: the head's id and the tail's differ only in
+  // the wrap bit, and the head is the older
+  function automatic logic lq_before(lq_id_t a, lq_id_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
+  endfunction
+
+  function automatic logic sq_before(sq_id_t a, sq_id_t b);
+    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
   endfunction
 
   // entries from the first id up to the second, as a mask over the queue

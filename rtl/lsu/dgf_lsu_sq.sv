@@ -27,6 +27,15 @@ module dgf_lsu_sq
     output logic                   data_event,
     output logic    [SQ_IDX_W-1:0] data_event_sq,
 
+    // store-set order
+    input  set_name_t [QUEUE_WRITES-1:0] set_write,
+    input  logic                         sta_known,
+    input  logic      [    SQ_IDX_W-1:0] sta_known_sq,
+    input  logic      [    SQ_IDX_W-1:0] pred_query,
+    output logic                         pred_named,
+    output sq_id_t                       pred_sq,
+    output logic      [    SQ_DEPTH-1:0] addr_known,
+
     // retried store passes
     input  logic      walk_pending,
     input  logic      retry_take,
@@ -116,6 +125,8 @@ module dgf_lsu_sq
   logic      [SQ_DEPTH-1:0] performed;
   logic      [SQ_DEPTH-1:0] sc_failed;
   logic      [SQ_DEPTH-1:0] atomic_busy;
+  logic      [SQ_DEPTH-1:0] pred_valid;
+  logic      [SQ_DEPTH-1:0] order_free;
 
   // entry contents
   logic      [ VADDR_W-1:0] addr         [SQ_DEPTH];
@@ -125,6 +136,7 @@ module dgf_lsu_sq
   rob_id_t                  rob          [SQ_DEPTH];
   preg_t                    pdst         [SQ_DEPTH];
   logic      [SQ_DEPTH-1:0] pdst_valid;
+  sq_id_t                   pred         [SQ_DEPTH];
 
   sq_id_t                   head_id;
   sq_id_t                   commit_id;
@@ -458,6 +470,7 @@ module dgf_lsu_sq
       at_head = head_valid && (head == rob[e]);
       case (sta_wait[e])
         STA_TLB:   retry_ready[e] = !walk_pending;
+        STA_ORDER: retry_ready[e] = order_free[e];
         STA_DIRTY: retry_ready[e] = at_head;
         STA_SPLIT: begin
           retry_ready[e] = at_head && !walk_pending && (head_id.idx == sq_idx_t'(e)) &&
@@ -541,9 +554,19 @@ module dgf_lsu_sq
         performed[e]    <= 1'b0;
         sc_failed[e]    <= 1'b0;
         atomic_busy[e]  <= 1'b0;
+        pred_valid[e]   <= 1'b0;
+        order_free[e]   <= 1'b0;
       end else if (killed[e] || freed[e]) begin
         valid[e] <= 1'b0;
       end else begin
+        // predecessor in the store set
+        for (int w = 0; w < QUEUE_WRITES; w++) begin
+          if (set_write[w].valid && (set_write[w].self == sq_idx_t'(e))) begin
+            pred_valid[e] <= set_write[w].named;
+          end
+        end
+        if (sta_known && pred_valid[e] && (pred[e].idx == sta_known_sq)) order_free[e] <= 1'b1;
+
         // address pass
         if (sta_here) begin
           sta_busy[e] <= 1'b0;
@@ -593,6 +616,9 @@ module dgf_lsu_sq
   // entry contents, not reset
   always_ff @(posedge clk) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
+      for (int w = 0; w < QUEUE_WRITES; w++) begin
+        if (set_write[w].valid && (set_write[w].self == sq_idx_t'(e))) pred[e] <= set_write[w].sq;
+      end
       if (sta.valid && (sta.sq == sq_idx_t'(e)) && (sta.pass != SPASS_SPLIT_HI)) begin
         addr[e] <= sta.addr;
         if (sta.pass == SPASS_NORMAL) begin
@@ -612,6 +638,11 @@ module dgf_lsu_sq
       end
     end
   end
+
+  // store-set order
+  assign pred_named = pred_valid[pred_query];
+  assign pred_sq    = pred[pred_query];
+  assign addr_known = addr_valid;
 
   // ordering frontier: the oldest store whose address is unknown, else the tail
   always_ff @(posedge clk) begin
