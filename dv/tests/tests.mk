@@ -33,7 +33,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 # may keep a reservation across a trap.
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq
 # Spike's programmable counters count nothing
-TESTS_CORE_ONLY += hpm_events
+TESTS_CORE_ONLY += hpm_events storeset_train
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
