@@ -217,6 +217,7 @@ module dgf_lsu
   sq_id_t pred_sq;
   logic sta_known;
   logic [SQ_IDX_W-1:0] sta_known_sq;
+  logic sta_searched;
   logic search_hit;
   lq_id_t search_hit_lq;
   logic [SSIT_IDX_W-1:0] marking_store_index;
@@ -236,17 +237,24 @@ module dgf_lsu
   } violation_t;
 
   violation_t violation;
+  violation_t found;
   logic violation_kept;
+
+  // the search result is taken a cycle late, which keeps the queue search off the kill compare
+  always_ff @(posedge clk) begin
+    if (!rst_n) found.valid <= 1'b0;
+    else found.valid <= sta_searched && search_hit && !flush.valid;
+    found.lq    <= search_hit_lq;
+    found.store <= marking_store_index;
+  end
 
   assign violation_kept = violation.valid && !(kill_valid && !lq_before(violation.lq, branch.lq));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush.valid) begin
       violation.valid <= 1'b0;
-    end else if (search_hit && (!violation_kept || lq_before(search_hit_lq, violation.lq))) begin
-      violation.valid <= 1'b1;
-      violation.lq    <= search_hit_lq;
-      violation.store <= marking_store_index;
+    end else if (found.valid && (!violation_kept || lq_before(found.lq, violation.lq))) begin
+      violation <= found;
     end else if (!violation_kept) begin
       violation.valid <= 1'b0;
     end
@@ -800,6 +808,7 @@ module dgf_lsu
   assign sta_search_valid = sa2_live && sa2.write.done;
   assign sta_known = sta_search_valid;
   assign sta_known_sq = sa2.sq.idx;
+  assign sta_searched = sa2.write.valid && sa2.write.done;
   assign sa2_complete = sa2_live && (sa2.fault || (sa2.write.done && !sa2.write.atomic));
 
   always_comb begin

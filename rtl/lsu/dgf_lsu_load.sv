@@ -474,7 +474,7 @@ module dgf_lsu_load
   end
 
   assign update[0] = stop;
-  assign set_wait_event = stop.valid && (stop.reason == WAIT_STA) && !dc2_head_op;
+  assign set_wait_event = stop.valid && dc2_sleep && (dc2_reason == WAIT_STA);
   assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
   assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault);
   assign load_cancel_pdst = dc2.pdst;

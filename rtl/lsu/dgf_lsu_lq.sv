@@ -244,6 +244,7 @@ module dgf_lsu_lq
 
   // search by a store address: younger loads that already have their bytes
   logic [LQ_DEPTH-1:0] hit;
+  logic [LQ_DEPTH-1:0] match;
   logic [LQ_DEPTH-1:0] in_pipe;
 
   always_comb begin
@@ -258,8 +259,9 @@ module dgf_lsu_lq
           |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_lanes);
       same = same || ((vaddr[e][PAGE_OFFSET_W-1:3] == search_key + 9'd1) &&
                       |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_hi_lanes));
-      hit[e] = search_valid && valid[e] && has_addr[e] && !split[e] && same &&
-          sq_before(search_sq, sq[e]) && (done_mask[e] || in_pipe[e]);
+      match[e] = valid[e] && has_addr[e] && !split[e] && same && sq_before(search_sq, sq[e]) &&
+          (done_mask[e] || in_pipe[e]);
+      hit[e] = search_valid && match[e];
     end
   end
 
@@ -274,8 +276,8 @@ module dgf_lsu_lq
 
   always_comb begin
     lq_idx_t first;
-    first              = encode(first_from(hit, head_id.idx));
-    search_hit         = |hit;
+    first              = encode(first_from(match, head_id.idx));
+    search_hit         = |match;
     search_hit_lq.idx  = first;
     search_hit_lq.wrap = (first >= head_id.idx) ? head_id.wrap : !head_id.wrap;
   end

@@ -520,7 +520,9 @@ module dgf_lsu_sq
     atomic.paddr = retry.vaddr[PADDR_W-1:0];
     atomic.size = retry.size;
     atomic.amo = retry.amo;
-    atomic.data = rotate_right_bytes(read_data, retry.vaddr[2:0]);
+    // the atomic starts only without a retry, so its offset is read from the head directly and
+    // the retry pick stays off this path
+    atomic.data = rotate_right_bytes(read_data, addr[at][2:0]);
     atomic.rob = retry.rob;
     atomic.pdst = retry.pdst;
     atomic.pdst_valid = retry.pdst_valid;
