@@ -97,8 +97,8 @@ flag. When it reaches the ROB head, it and every younger macro-op are
 flushed and fetch restarts at its pc. This is not a trap: no CSR is
 written and the load does not retire.
 
-The flush trains the predictor with the load's pc and the pc of the store
-whose STA marked the load (the latest such store when several did):
+The flush trains the predictor with the load's pc and the pc of the first
+store whose STA marked the load:
 
 .. list-table::
    :header-rows: 1
@@ -130,11 +130,11 @@ Events
    * - 15
      - a load marked by a STA is flushed at the ROB head (once a flush).
    * - 16
-     - a load goes to sleep in DC2 because its named store's address is
-       unknown (once each time).
+     - a load is held in DC2 because its named store's address is unknown
+       (once each time).
    * - 17
-     - a load goes to sleep in DC2 because an older store that writes one
-       of its bytes has no data yet (once each time).
+     - a load is held in DC2 because an older store that writes one of its
+       bytes has no data yet (once each time).
 
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
