@@ -148,10 +148,17 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	  $(MEASURE_DIR)/stream.log
 	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
-#                   bytes a cycle at 40 cycles of memory latency, the best-case cycles from a
-#                   mispredicted branch's F1 to correct-path F1, tlb_pages' L2 TLB hit rate and
-#                   walks per thousand instructions, macro-ops a cycle on straight-line code, and
-#                   the hit rates of the indirect predictor and the return stack
-MEASURE_DIR := build/measure
-MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
-MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency tlb_pages straight_line interp calls
+	@awk '/^perf 1:/ { i = $$3 } /^perf 2:/ { m = $$3 } /^perf 3:/ { m += $$3 } /^perf 4:/ { l = $$3 } \
+	  /^perf 5:/ { w = $$3 } /^perf 6:/ { c = $$3 } \
+	  END { if (i == "" || c == "" || m == 0) { print "FAIL tlb_pages: no perf lines"; exit 1 } \
+	        printf "tlb_pages: L2 TLB hit rate %.1f%% (%d of %d L1 TLB misses), %.1f walks a thousand instructions (%d walks, %d from the page-walk cache, in %d instructions)\n", \
+	          100 * (m - l) / m, m - l, m, 1000 * w / i, w, c, i }' $(MEASURE_DIR)/tlb_pages.log
+	@awk '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
+	  END { printf "straight_line warm pass: %.2f macro-ops a cycle (%d instructions, one macro-op each, in %d cycles; target 4)\n", i / c, i, c }' \
+	  $(MEASURE_DIR)/straight_line.log
+	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
+	  END { printf "interp warm pass: the indirect predictor gave %d of %d jalr targets that are not returns (%.1f%%)\n", h, n, 100 * h / n }' \
+	  $(MEASURE_DIR)/interp.log
+	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
+	  END { printf "calls warm pass: the return stack gave %d of %d return targets (%.1f%%)\n", h, n, 100 * h / n }' \
+	  $(MEASURE_DIR)/calls.log
