@@ -25,6 +25,12 @@ Load and store queue
   store-set predictor names it, in which case the load waits for that
   address. A load also waits for the STD of any store whose bytes it
   needs.
+* A load in a store set waits for the STA of the store named by the
+  set's last-fetched-store entry, and stores of one set execute their STAs
+  in program order. The entry is cleared when the STA of the store it
+  names executes and when that store is squashed. After a squash, a set
+  whose entry named a killed store names its youngest surviving store that
+  still waits for its address, if there is one.
 * A STA searches the load queue for younger loads that overlap its bytes
   and have already made their own store-queue search, including loads in
   DC1 and DC2 in that cycle. It marks them, and a marked load flushes
@@ -113,6 +119,33 @@ The model checks that:
 * from every reachable state all requests can complete (a liveness
   property), which also rules out deadlock.
 
+Store-set ordering model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dgf_lsu_order.m`` runs a loop of four static instructions, two loads and
+two stores in either order up to rotation, so the predictor trained in one
+pass steers the next. Each rule firing is one event of any unit in any
+order: dispatch with the store-set lookup, a STA (which searches the load
+queue and wakes the loads and stores that wait on its store-queue index),
+a STD, a load issue, commit, the drain of one store, a mispredict of a
+branch before any in-flight entry, and the periodic clear of the store-set
+ID table. Loads issue past every older store of unknown address that the
+predictor does not name. A marked load flushes itself and everything
+younger at the head, and its pc and the marking store's pc join one set
+(the lower ID when both have one). Sizes are a four-entry ROB, a two-entry
+circular store queue, two addresses and two sets, and a store's set ID is
+its pc modulo two, so the two stores can alias.
+
+The model checks that:
+
+* every committed load returns the architectural value of its address
+  (the youngest older store),
+* in every state the in-flight instructions can finish without a new
+  dispatch or a mispredict, so no load or store waits on a store-queue
+  index that will never broadcast a STA,
+* a load never violates against an older store of the set it looked up at
+  dispatch, which would mean the predictor failed on a pair it holds.
+
 LSU pipeline model
 ~~~~~~~~~~~~~~~~~~
 
@@ -163,9 +196,14 @@ Results
      - 253,521
      - 42
      - no error
+   * - Store-set ordering
+     - 2 loads, 2 stores, 2 addresses, 2 sets
+     - 482,969
+     - 27
+     - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included.
+included, and on three threads for the ordering model.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -184,6 +222,14 @@ leaves out:
 * misaligned accesses, LR, fences, I/O accesses, the DTLB and page walks,
 * the starvation limit of the drain (loads win the tag port whenever they
   issue).
+
+The ordering model works on whole words and leaves byte merges, the
+cache and the drain pipeline to the LSU pipeline model. It folds a load's
+search and result into one event, so a STA that meets a load in flight is
+covered only by that model. It has no address dependences between
+instructions, because the progress check already refuses a wait that
+needs a later instruction to end. It does not check that a trained pair
+stops violating after a clear of the ID table, nor any interval.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
@@ -229,6 +275,24 @@ Decisions made while modelling
    * - Can fill data block the write-back acknowledgement?
      - No. The MSHR holds the fill until the victim has a write-back
        slot, and the acknowledgement travels on its own path.
+   * - When is a last-fetched-store entry cleared?
+     - When the STA of its store executes. Cleared at the drain, a load
+       dispatched between that STA and the drain waits for a broadcast
+       that has already happened and hangs (``CLEAR_LFST_AT_STA``).
+   * - What does a squash do to the last-fetched-store table?
+     - It clears every entry that names a killed store, or a load fetched
+       after the squash waits on an empty store-queue index for ever
+       (``CLEAR_LFST_ON_SQUASH``). An entry cleared this way then names
+       the youngest surviving store of its set that has no address yet.
+       Cleared to nothing, it lets a refetched load pass that store and
+       violate again against a pair the predictor holds
+       (``RESTORE_LFST_ON_SQUASH``).
+   * - Must stores of one set execute in order?
+     - Yes. A load waits only for the youngest store of its set, so an
+       older store of the set whose STA comes later still catches it
+       (``STORE_SET_ORDER``).
+   * - Which load does a STA mark when several have read its bytes?
+     - The oldest. The younger ones are flushed with it.
 
 Clearing ``VISIBLE_UNTIL_LANDING``, which hides a store from the search
 once its drain has started, produces no error at the checked sizes. The

@@ -8,12 +8,15 @@ MURPHI_LSU_SIZES := 1-2-1 2-1-1
 
 MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB WAIT_UC_WRITES DROP_FAILED_STORE
 MURPHI_LSU_RULES := LQ_ADDR_AT_AG KEEP_LANDED_DATA DRAIN_BYPASS ATOMIC_NO_FORWARD STA_SEARCH
+MURPHI_ORDER_RULES := CLEAR_LFST_AT_STA CLEAR_LFST_ON_SQUASH RESTORE_LFST_ON_SQUASH STORE_SET_ORDER \
+	STA_SEARCH
 
-MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass \
+MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass \
 	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
 
 MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
-	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail)
+	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail)
 
 .PHONY: model-variants
 
@@ -33,6 +36,9 @@ $(MURPHI_BUILD)/lsu_pipe_%.m: $(MURPHI_DIR)/dgf_lsu_pipe.m | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/mem_msg.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 	cp $< $@
 
+$(MURPHI_BUILD)/lsu_order.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD)
+	cp $< $@
+
 # copies with one design rule switched off
 $(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
@@ -42,8 +48,15 @@ $(MURPHI_BUILD)/lsu_pipe_no_%.m: $(MURPHI_DIR)/dgf_lsu_pipe.m | $(MURPHI_BUILD)
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
+$(MURPHI_BUILD)/lsu_order_no_%.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD)
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+# the ordering model runs on three threads of a shared machine
+$(MURPHI_BUILD)/lsu_order%.c: MURPHI_THREADS := --threads 3
+
 $(MURPHI_BUILD)/%.c: $(MURPHI_BUILD)/%.m
-	rumur --quiet --output $@ $<
+	rumur --quiet $(MURPHI_THREADS) --output $@ $<
 
 $(MURPHI_BUILD)/%.bin: $(MURPHI_BUILD)/%.c
 	$(CC) $(MURPHI_CFLAGS) -o $@ $< -lpthread
