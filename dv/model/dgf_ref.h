@@ -40,6 +40,7 @@ int  dgf_ref_step(uint64_t *pc, uint32_t *insn, int *trap, uint64_t *cause,
 int  dgf_ref_interrupt(uint64_t cause);
 int  dgf_ref_exception(uint64_t cause, uint64_t tval);
 void dgf_ref_set_rd(uint64_t value);
+void dgf_ref_drop_reservation(void);
 void dgf_ref_set_mip(uint64_t mip);
 void dgf_ref_set_time(uint64_t mtime);
 uint64_t dgf_ref_read_reg(int fp, int index);

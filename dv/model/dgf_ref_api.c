@@ -132,6 +132,9 @@ void dgf_ref_set_rd(uint64_t value) {
     h->x[h->rd] = value;
 }
 
+/* the core lost the reservation to an eviction, which the model cannot see */
+void dgf_ref_drop_reservation(void) { ref_hart.res_valid = 0; }
+
 void dgf_ref_set_mip(uint64_t mip) {
   ref_hart.mip_in = mip & (MIP_MSIP | MIP_MTIP | MIP_MEIP | MIP_SEIP);
 }

@@ -191,6 +191,10 @@ module dgf_tb_commit_monitor
            insn[31:20] == csr;
   endfunction
 
+  function automatic bit is_sc(logic [31:0] insn);
+    return insn[6:0] == 7'h2f && insn[31:27] == 5'h03;
+  endfunction
+
   function automatic bit is_time_read(logic [31:0] insn);
     return is_csr_access(insn, CsrTime);
   endfunction
@@ -292,6 +296,8 @@ module dgf_tb_commit_monitor
     if (retire.rd_valid[slot] && !retire.rd_fp[slot] && retire.rd[slot] != 0 && !fused) begin
       if (is_csr_access(retire.insn[slot], CsrMbuserr)) sync_store_fill(retire.rd_value[slot]);
     end
+    // a failed SC may follow an eviction of the reserved line
+    if (!fused && is_sc(retire.insn[slot]) && !retire.store_valid[slot]) dgf_ref_drop_reservation();
     step(first);
     if (first.trap != 0) begin
       mismatch(slot, $sformatf("model traps with cause %0d where the core retires", first.cause),

@@ -79,6 +79,7 @@ package dgf_tb_pkg;
   );
   import "DPI-C" function void dgf_ref_set_rd(input longint unsigned value);
   import "DPI-C" function void dgf_ref_set_mip(input longint unsigned mip);
+  import "DPI-C" function void dgf_ref_drop_reservation();
   import "DPI-C" function void dgf_ref_set_time(input longint unsigned mtime);
   import "DPI-C" function longint unsigned dgf_ref_read_reg(
     input int fp,
