@@ -34,6 +34,9 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events
+# these also split misaligned stores or lose a reservation to an eviction
+TESTS_CORE_ONLY += lsu_set_loop lsu_set_partial lsu_set_squash lsu_set_executed \
+  lsu_split_store_violation lsu_atomic_violation lsu_split_store_fault lrsc_evict
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
