@@ -183,3 +183,44 @@ with the rule below.
        its wakeup until a slot is free.
      - ``dv/tests/cases/directed/div_wb_collision.S``; the intex
        checker's assertion that a granted divide writes in its slot
+
+Store-set ordering
+------------------
+
+The Murphi model of store-set ordering, written before the predictor,
+found four cases. Each is a counterexample of the model with the rule
+below removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 34 26
+
+   * - Failing case
+     - Severity
+     - Rule
+     - Covered by
+   * - A load is dispatched after the STA of the store that its set's
+       last-fetched-store entry names, waits for that STA's broadcast and
+       hangs.
+     - high
+     - The entry is cleared when the STA of its store executes.
+     - ``dv/tests/cases/directed/lsu_set_executed.S``; ordering model
+   * - A mispredict squashes the store that a set's entry names. A load
+       fetched after the squash waits on the empty store-queue index for
+       ever.
+     - high
+     - A squash clears every entry that names a killed store.
+     - ``dv/tests/cases/directed/lsu_set_squash.S``; ordering model
+   * - A squash clears the entry while an older store of the set still
+       waits for its address. The refetched load passes that store and
+       violates again.
+     - low
+     - The entry then names the youngest surviving store of the set that
+       has no address yet.
+     - ``dv/tests/cases/directed/lsu_set_squash.S``; ordering model
+   * - A load waits for the youngest store of its set, whose address comes
+       first. An older store of the set then marks it.
+     - low
+     - Stores of one set execute their STAs in program order.
+     - ``dv/tests/cases/directed/lsu_set_loop.S``; ordering model
+

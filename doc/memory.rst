@@ -369,9 +369,67 @@ model's comparison passes and the stated AXI order holds.
      - A store whose address is late (after a load miss), then a
        younger load of the same bytes that the predictor does not name.
        The load returns the store data after a flush at the head.
+   * - ``dv/tests/cases/directed/lsu_set_executed.S``
+     - ``CLEAR_LFST_AT_STA``
+     - A store and a load of one trained set, first with slow divides
+       for the store's address, then with divides that exit early so the
+       STA executes before the load is dispatched. The next round's store
+       address depends on the load. The program ends, and event 15 does
+       not count in the second half.
+   * - ``dv/tests/cases/directed/lsu_set_squash.S``
+     - ``CLEAR_LFST_ON_SQUASH``, ``RESTORE_LFST_ON_SQUASH``
+     - Two stores and a load of one set with a late, pseudo-random branch
+       between the stores, so the second store is often fetched on the
+       wrong path and squashed while the load waits on it. The program
+       ends, every load returns the right store's data, and violations
+       stop after training (at most 6 in 96 rounds).
+   * - ``dv/tests/cases/directed/lsu_set_loop.S``
+     - ``STORE_SET_ORDER``
+     - A store with a late address and a younger load of its bytes, in a
+       loop of 32 rounds: between 1 and 4 violations, and at least 28
+       store-set waits. A second loop has two stores of the set to the
+       same bytes, the younger with its address first, with the same
+       limits.
    * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded
        in a loop, so A can be evicted between its refill and the load's
        reissue. The load completes with the right data and the program
        does not hang.
+
+Further programs check ordering cases that no model covers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Program and expected result
+   * - ``dv/tests/cases/directed/lsu_set_partial.S``
+     - A word store with a late address into the upper half of the
+       dword that the next load reads, then two word stores that fill the
+       dword, the second late, then a store whose data is late. The loads
+       merge store and cache bytes, and two stores, and the limits of
+       ``lsu_set_loop.S`` hold, with at least 28 store-data waits (event
+       17) in the last loop.
+   * - ``dv/tests/cases/directed/lsu_split_store_violation.S``
+     - A misaligned doubleword store with a late address, then a load of
+       only its second half's bytes, at every offset in a line, across a
+       line and across a page. The second half's search marks the load,
+       which returns the merged bytes, and event 15 counts.
+   * - ``dv/tests/cases/directed/lsu_atomic_violation.S``
+     - ``amoadd.d``, ``amoswap.w`` and ``sc.d`` with late addresses, each
+       followed by a load of its bytes. The loads return the atomic's
+       result, and event 15 counts at least twice.
+   * - ``dv/tests/cases/directed/lsu_split_store_fault.S``
+     - Misaligned stores in S-mode from a writable page into a read-only
+       one and the reverse. No byte is written on either page, the cause
+       is a store page fault, and ``stval`` holds the first byte of the
+       second page, or the store's address when the first half faults.
+   * - ``dv/tests/cases/directed/lrsc_evict.S``
+     - LR, a wait of 512 cycles (four times the 128-cycle hold), then
+       loads of 16 lines of the reserved line's D-cache set. The SC fails
+       and writes nothing. The same wait without the loads leaves the
+       reservation in place. The testbench tells the reference model to
+       drop its reservation when the core retires an SC without a store.
+
