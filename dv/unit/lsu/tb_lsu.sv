@@ -90,6 +90,8 @@ module tb_lsu;
   int                op_std_delay          [   MaxOps];
   bit                op_expect_fault       [   MaxOps];
   bit                op_fault_page         [   MaxOps];
+  logic       [47:0] op_pc                 [   MaxOps];
+  int                op_forwarders         [   MaxOps];
 
   bit                op_dispatched         [   MaxOps];
   int                op_cycle              [   MaxOps];
@@ -144,6 +146,11 @@ module tb_lsu;
   int                n_flushes;
   int                n_faults;
   int                n_bypassed;
+  int                n_violation_events;
+  int                n_set_wait_events;
+  int                n_data_wait_events;
+  int                n_order_flushes;
+  int                n_two_store_forwards;
 
   // reference memory in program order, and the memory behind the cache model
   logic       [ 7:0] ref_main              [MainBytes];
@@ -426,6 +433,9 @@ module tb_lsu;
       cycle++;
       announce_seen = wakeup.replay_announce;
       if (wakeup.replay_announce) n_replays_seen++;
+      if (events.order_violation) n_violation_events++;
+      if (events.store_set_wait) n_set_wait_events++;
+      if (events.store_data_wait) n_data_wait_events++;
 
       // completions
       if (done_ld.valid)
@@ -570,7 +580,33 @@ module tb_lsu;
     end
     op_has_result[i] = 1'b1;
     op_result[i] = value;
+    op_forwarders[i] = forwarders(i);
   endtask
+
+  // Older stores not yet committed that give a load its bytes. Their bytes cannot
+  // be in memory yet, so a load that returns them correctly took them forwarded.
+  function automatic int forwarders(int i);
+    int count;
+    int source;
+    int last;
+    count = 0;
+    last  = -1;
+    if (op_kind[i] != OP_LOAD) return 0;
+    for (int b = 0; b < op_size[i]; b++) begin
+      source = -1;
+      for (int j = head_op; j < i; j++) begin
+        if (op_kind[j] == OP_STORE && !op_expect_fault[j] && op_addr[i] + 64'(b) >= op_addr[j] &&
+            op_addr[i] + 64'(b) < op_addr[j] + 64'(op_size[j])) begin
+          source = j;
+        end
+      end
+      if (source >= 0 && source != last) begin
+        count++;
+        last = source;
+      end
+    end
+    return count;
+  endfunction
 
   function automatic bit complete(int i);
     if (op_exc[i] || op_replay[i])
@@ -608,6 +644,9 @@ module tb_lsu;
           $display("  load lq %0d sq %0d rob %0d", op_lq[i], op_sq[i], op_rob[i]);
         end
         n_loads_checked++;
+        if (op_has_result[i] && op_result[i] === expected && op_forwarders[i] >= 2) begin
+          n_two_store_forwards++;
+        end
         if (op_kind[i] == OP_LR) begin
           reservation_ref_valid = 1'b1;
           reservation_ref_line  = op_addr[i] & ~64'h3f;
@@ -851,6 +890,7 @@ module tb_lsu;
       // commit, in order, up to four a cycle; atomics commit alone
       if (head_op < disp && complete(head_op) && (op_exc[head_op] || op_replay[head_op])) begin
         flush_now = 1;
+        if (!op_exc[head_op] && op_kind[head_op] == OP_LOAD) n_order_flushes++;
         if (op_exc[head_op]) begin
           n_faults++;
           if (!op_expect_fault[head_op] &&
@@ -959,6 +999,9 @@ module tb_lsu;
           if (rob_in_flight() >= ROB_DEPTH) break;
           lsq_alloc.ld_valid[n] = ld;
           lsq_alloc.st_valid[n] = st;
+          lsq_alloc.op[n] = '0;
+          lsq_alloc.op[n].m.pc = op_pc[disp];
+          lsq_alloc.rob[n] = next_rob;
           op_lq[disp] = lsq_alloc.next_lq[loads];
           op_sq[disp] = lsq_alloc.next_sq[stores];
           op_rob[disp] = next_rob;
@@ -1131,6 +1174,8 @@ module tb_lsu;
     op_exc[i] = 0;
     op_replay[i] = 0;
     op_has_result[i] = 0;
+    op_pc[i] = 48'h0000_8000_0000 + 48'(4 * i);
+    op_forwarders[i] = 0;
   endtask
 
   task automatic random_op(int i);
@@ -1349,6 +1394,52 @@ module tb_lsu;
     csr.satp_mode = 4'd0;
   endtask
 
+  // A loop body of five fixed ops and three random ones, so the same pcs meet again. Op 2
+  // reads the bytes of a late store (a violation, then waits by prediction) merged with an
+  // early one, and op 4 reads a store whose data comes late.
+  task automatic case_ordering();
+    localparam int Body = 8;
+    localparam int Rounds = 150;
+    logic [63:0] window;
+    window = 64'(MainBase) + 64'h40;
+    kill_pct = 1;
+    flush_pct = 0;
+    for (int r = 0; r < Rounds; r++) begin
+      for (int k = 0; k < Body; k++) begin
+        int i;
+        i = r * Body + k;
+        case (k)
+          0: set_op(i, OP_STORE, window, 4, {$urandom, $urandom}, 0, rand_range(4, 5), 4);
+          1: set_op(i, OP_STORE, window + 4, 4, {$urandom, $urandom}, 0, rand_range(18, 30), 4);
+          2: set_op(i, OP_LOAD, window, 8, 0, 4, 0, 0);
+          3: set_op(i, OP_STORE, window + 16, 8, {$urandom, $urandom}, 0, 4, rand_range(16, 24));
+          4: set_op(i, OP_LOAD, window + 20, 2, 0, 6, 0, 0);
+          default: begin
+            random_op(i);
+            op_kind[i] = chance(50) ? OP_LOAD : OP_STORE;
+            op_size[i] = 1 << ($urandom % 4);
+            op_addr[i] = window + 64'(($urandom % 32) & ~(op_size[i] - 1));
+            op_expect_fault[i] = 0;
+            op_fp[i] = 0;
+          end
+        endcase
+        op_pc[i] = 48'h0000_8000_1000 + 48'(4 * k);
+      end
+    end
+    program_len = Rounds * Body;
+    run_program("ordering", 3000);
+    $display(
+        "ordering: violation events %0d, order flushes %0d, store-set waits %0d, store-data waits %0d, loads from two stores %0d",
+        n_violation_events, n_order_flushes, n_set_wait_events, n_data_wait_events,
+        n_two_store_forwards);
+    if (n_violation_events == 0) error("no ordering violation was counted");
+    if (n_order_flushes == 0) error("no load was flushed for ordering");
+    if (n_set_wait_events == 0) error("no load waited by store-set prediction");
+    if (n_data_wait_events == 0) error("no load waited for store data");
+    if (n_two_store_forwards == 0) error("no load took bytes from two stores");
+    default_knobs();
+  endtask
+
   int only;
 
   initial begin
@@ -1398,7 +1489,8 @@ module tb_lsu;
     if (only < 0 || only == 3) case_refill_then_evict();
     if (only < 0 || only == 4) case_split_and_io();
     if (only == 5) case_translated();
-    if (only >= 0 && only < 6) begin
+    if (only == 6) case_ordering();
+    if (only >= 0 && only < 7) begin
       if (errors == 0) $display("PASS tb_lsu");
       else $fatal(1, "FAIL tb_lsu: %0d errors", errors);
       $finish;
