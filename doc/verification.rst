@@ -64,8 +64,36 @@ Other checks
        run against the test named in its row. Survivors and their reasons
        are in ``dv/mutants/waivers.txt``.
    * - ``make model``
-     - The Murphi models of the cache messages and the LSU pipeline; see
-       the memory chapter.
+     - The Murphi models of the cache messages, the LSU pipeline and
+       store-set ordering; see the memory chapter.
    * - ``make measure``
      - The performance figures of the README, from the core's counters, the
        memory model and a bound probe that times mispredicted branches.
+       Each integer kernel runs a second time for a table of its lost
+       cycles and events (see below).
+
+Counter turns
+-------------
+
+A kernel's first ``dgf_mark`` programs the six counters from the turn
+that the testbench places in ``fromhost`` (``+perf_turn=N``, default 0),
+and ``dgf_perf_since`` reports the six counts after the cycles and
+instructions (``perf 2`` to ``perf 7``). ``make measure`` runs each
+integer kernel once a turn and refuses a kernel whose two windows differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Turn
+     - Events, in report order
+   * - 0
+     - 9 (decode receives nothing), 25 (the same after a back-end
+       redirect), 1 (mispredicts), 8 (dispatch stalls), 26 (ROB full),
+       27 (LQ or SQ full)
+   * - 1
+     - 16 (store-set waits), 17 (store-data waits), 7 (load replays),
+       4 (D-cache misses)
+
+Events 9, 25, 8, 26 and 27 count cycles, and the others count events.
+

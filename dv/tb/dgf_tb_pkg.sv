@@ -9,6 +9,7 @@ package dgf_tb_pkg;
   // test devices
   localparam logic [39:0] IoBase = 40'h00_1000_0000;
   localparam logic [39:0] ToHost = IoBase + 40'h00;
+  localparam logic [39:0] FromHost = IoBase + 40'h08;
   localparam logic [39:0] IntControl = IoBase + 40'h10;
   localparam logic [39:0] MtimeCmp = IoBase + 40'h18;
   localparam logic [39:0] Mtime = IoBase + 40'h20;
@@ -188,8 +189,10 @@ package dgf_tb_pkg;
   endfunction
 
   function automatic void io_reset();
+    int turn;
     foreach (io_regs[i]) io_regs[i] = '0;
     io_regs[io_index(MtimeCmp)] = '1;
+    if ($value$plusargs("perf_turn=%d", turn)) io_regs[io_index(FromHost)] = 64'(turn);
     foreach (order_regs[i]) order_regs[i] = '0;
     perf_count = 0;
     console_line = "";

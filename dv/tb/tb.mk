@@ -114,6 +114,8 @@ $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))
 MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
+# a second run of each kernel counts the second turn of events (dgf_select_events in dgf_test.h)
+MEASURE_TURN1 := $(addsuffix .turn1,$(MEASURE_KERNELS))
 MEASURE_ARGS_stream := +mem_latency=40
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144
@@ -128,7 +130,30 @@ $(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
 	  { echo "FAIL $*: see $@"; exit 1; }
 	@grep -q '^PASS ' $@ || { echo "FAIL $*: see $@"; exit 1; }
 
-measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
+$(MEASURE_DIR)/%.turn1.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
+	@mkdir -p $(@D)
+	@printf '%s\n' $(MEASURE_PROBE) > $(MEASURE_DIR)/probe.f
+	@$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) \
+	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$*.elf +perf_turn=1) > $@ 2>&1 || \
+	  { echo "FAIL $*.turn1: see $@"; exit 1; }
+	@grep -q '^PASS ' $@ || { echo "FAIL $*.turn1: see $@"; exit 1; }
+
+# lost cycles and events in each kernel's window; the two turns must see the same window
+define measure_breakdown
+printf '%-10s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s\n' kernel cycles \
+  fetch.9 redir.25 misp.1 disp.8 rob.26 lsq.27 set.16 data.17 repl.7 dmiss.4; \
+for k in $(MEASURE_KERNELS); do \
+  awk -v k=$$k 'FNR == 1 { turn++ } \
+    /^perf [0-7]:/ { n = substr($$2, 1, length($$2) - 1); v[turn, n] = $$3 } \
+    END { if (v[1, 0] == "" || v[2, 5] == "") { print "FAIL " k ": missing perf lines"; exit 1 } \
+          if (v[1, 0] != v[2, 0] || v[1, 1] != v[2, 1]) { print "FAIL " k ": turns differ"; exit 1 } \
+          printf "%-10s %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d\n", k, v[1, 0], v[1, 2], v[1, 3], \
+            v[1, 4], v[1, 5], v[1, 6], v[1, 7], v[2, 2], v[2, 3], v[2, 4], v[2, 5] }' \
+    $(MEASURE_DIR)/$$k.log $(MEASURE_DIR)/$$k.turn1.log || exit 1; \
+done
+endef
+
+measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN1)))
 	@for k in $(MEASURE_KERNELS); do \
 	  awk -v k=$$k '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
 	    END { if (c == "" || i == "") { print "FAIL " k ": no perf lines"; exit 1 } \
@@ -146,3 +171,5 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	  $(MEASURE_DIR)/stream.log
 	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
+	@echo "lost cycles and events in each kernel's window, by event number"
+	@$(measure_breakdown)

@@ -199,13 +199,45 @@ static inline void dgf_perf_report(uint64_t cycles, uint64_t instructions) {
   DGF_REG64(DGF_PERF) = instructions;
 }
 
+#define DGF_PERF_EVENTS 6
+
 typedef struct {
   uint64_t cycle;
   uint64_t instret;
+  uint64_t events[DGF_PERF_EVENTS];
 } dgf_mark_t;
 
+/* The testbench puts a turn number in fromhost, and each turn counts its own
+   six events over the same window, so a measurement can run the program once
+   a turn. Event numbers are those of mhpmevent. */
+static inline void dgf_select_events(void) {
+  static const uint8_t turns[2][DGF_PERF_EVENTS] = {{9, 25, 1, 8, 26, 27}, {16, 17, 7, 4, 0, 0}};
+  const uint8_t *events = turns[DGF_REG64(DGF_FROMHOST) & 1];
+  __asm__ volatile(
+      "csrw mhpmevent3, %0\n\tcsrw mhpmevent4, %1\n\tcsrw mhpmevent5, %2\n\t"
+      "csrw mhpmevent6, %3\n\tcsrw mhpmevent7, %4\n\tcsrw mhpmevent8, %5"
+      :
+      : "r"((uint64_t)events[0]), "r"((uint64_t)events[1]), "r"((uint64_t)events[2]),
+        "r"((uint64_t)events[3]), "r"((uint64_t)events[4]), "r"((uint64_t)events[5]));
+  __asm__ volatile("csrw mcountinhibit, zero");
+}
+
+static inline void dgf_read_events(uint64_t *events) {
+  __asm__ volatile("csrr %0, mhpmcounter3\n\tcsrr %1, mhpmcounter4\n\tcsrr %2, mhpmcounter5"
+                   : "=r"(events[0]), "=r"(events[1]), "=r"(events[2])
+                   :
+                   : "memory");
+  __asm__ volatile("csrr %0, mhpmcounter6\n\tcsrr %1, mhpmcounter7\n\tcsrr %2, mhpmcounter8"
+                   : "=r"(events[3]), "=r"(events[4]), "=r"(events[5])
+                   :
+                   : "memory");
+}
+
+/* the first mark selects the events; counters are read outside the cycle window */
 static inline dgf_mark_t dgf_mark(void) {
   dgf_mark_t mark;
+  if (read_csr(mhpmevent3) == 0) dgf_select_events();
+  dgf_read_events(mark.events);
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(mark.instret), "=r"(mark.cycle)
                    :
@@ -216,9 +248,16 @@ static inline dgf_mark_t dgf_mark(void) {
 /* the compiler must finish computing x here, inside the measured window */
 #define DGF_KEEP(x) __asm__ volatile("" : "+r"(x) : : "memory")
 
+/* then the six event counts, in the order of the turn */
 static inline void dgf_perf_since(dgf_mark_t start) {
-  dgf_mark_t end = dgf_mark();
+  dgf_mark_t end;
+  __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
+                   : "=r"(end.instret), "=r"(end.cycle)
+                   :
+                   : "memory");
+  dgf_read_events(end.events);
   dgf_perf_report(end.cycle - start.cycle, end.instret - start.instret);
+  for (int i = 0; i < DGF_PERF_EVENTS; i++) DGF_REG64(DGF_PERF) = end.events[i] - start.events[i];
 }
 
 void dgf_exit(uint64_t code) __attribute__((noreturn));
