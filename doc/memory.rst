@@ -7,7 +7,7 @@ queue), the 32 KiB D-cache with 10 MSHRs and a write-back buffer, and the
 stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
-gives the rules the RTL must keep, then the two Murphi models that checked
+gives the rules the RTL must keep, then the Murphi models that checked
 them before the RTL was written, what those models decided and found, and
 the tests that follow from their counterexamples. What is seen at the
 ports is specified in the interface chapter.
@@ -89,7 +89,7 @@ D-cache, L2 and AXI
 Protocol models
 ---------------
 
-Both models are in ``model/`` and ``make model`` runs them. ``make
+The models are in ``model/`` and ``make model`` runs them. ``make
 model-variants`` switches off each rule of the design that the models
 depend on, one at a time, and fails unless the checker reports an error
 for every such copy. Each model compiles with rumur and ``-O2 -mcx16``, and
@@ -203,7 +203,9 @@ Results
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included, and on three threads for the ordering model.
+included, and on three threads for the ordering model. Each of the
+ordering model's five rules, removed alone, gives an error after at most
+136,373 states (16 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
