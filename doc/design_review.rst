@@ -215,8 +215,9 @@ below removed.
        waits for its address. The refetched load passes that store and
        violates again.
      - low
-     - The entry then names the youngest surviving store of the set that
-       has no address yet.
+     - Open. The model points the entry at the youngest surviving store
+       of the set without an address. The predictor clears it, which
+       costs a flush but no wrong value.
      - ``dv/tests/cases/directed/lsu_set_squash.S``; ordering model
    * - A load waits for the youngest store of its set, whose address comes
        first. An older store of the set then marks it.

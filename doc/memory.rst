@@ -386,11 +386,13 @@ Decisions made while modelling
    * - What does a squash do to the last-fetched-store table?
      - It clears every entry that names a killed store, or a load fetched
        after the squash waits on an empty store-queue index for ever
-       (``CLEAR_LFST_ON_SQUASH``). An entry cleared this way then names
-       the youngest surviving store of its set that has no address yet.
-       Cleared to nothing, it lets a refetched load pass that store and
-       violate again against a pair the predictor holds
-       (``RESTORE_LFST_ON_SQUASH``).
+       (``CLEAR_LFST_ON_SQUASH``). Cleared to nothing, the entry lets a
+       refetched load pass an older store of the set that still waits for
+       its address, and violate again against a pair the predictor holds
+       (``RESTORE_LFST_ON_SQUASH``). The model therefore points the entry
+       at the youngest surviving store of the set without an address. The
+       predictor described above clears the entry instead, which costs a
+       flush in that case but never a wrong value or a hang.
    * - Must stores of one set execute in order?
      - Yes. A load waits only for the youngest store of its set, so an
        older store of the set whose STA comes later still catches it
