@@ -192,7 +192,7 @@ package dgf_tb_pkg;
     int turn;
     foreach (io_regs[i]) io_regs[i] = '0;
     io_regs[io_index(MtimeCmp)] = '1;
-    if ($value$plusargs("perf_turn=%d", turn)) io_regs[io_index(FromHost)] = 64'(turn);
+    if ($value$plusargs("perf_turn=%d", turn)) io_regs[io_index(FromHost)] = 64'(turn + 1);
     foreach (order_regs[i]) order_regs[i] = '0;
     perf_count = 0;
     console_line = "";

@@ -116,6 +116,7 @@ MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
 # a second run of each kernel counts the second turn of events (dgf_select_events in dgf_test.h)
 MEASURE_TURN1 := $(addsuffix .turn1,$(MEASURE_KERNELS))
+$(foreach k,$(MEASURE_KERNELS),$(eval MEASURE_ARGS_$(k) := +perf_turn=0))
 MEASURE_ARGS_stream := +mem_latency=40
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144

@@ -207,12 +207,13 @@ typedef struct {
   uint64_t events[DGF_PERF_EVENTS];
 } dgf_mark_t;
 
-/* The testbench puts a turn number in fromhost, and each turn counts its own
-   six events over the same window, so a measurement can run the program once
-   a turn. Event numbers are those of mhpmevent. */
-static inline void dgf_select_events(void) {
+/* A measurement puts its turn plus one in fromhost, and each turn counts its
+   own six events over the same window. Zero, as in every other run, leaves
+   the selectors alone, which Spike would not hold. Event numbers are those of
+   mhpmevent. */
+static inline void dgf_select_events(uint64_t turn) {
   static const uint8_t turns[2][DGF_PERF_EVENTS] = {{9, 25, 1, 8, 26, 27}, {16, 17, 7, 4, 0, 0}};
-  const uint8_t *events = turns[DGF_REG64(DGF_FROMHOST) & 1];
+  const uint8_t *events = turns[turn & 1];
   __asm__ volatile(
       "csrw mhpmevent3, %0\n\tcsrw mhpmevent4, %1\n\tcsrw mhpmevent5, %2\n\t"
       "csrw mhpmevent6, %3\n\tcsrw mhpmevent7, %4\n\tcsrw mhpmevent8, %5"
@@ -236,7 +237,8 @@ static inline void dgf_read_events(uint64_t *events) {
 /* the first mark selects the events; counters are read outside the cycle window */
 static inline dgf_mark_t dgf_mark(void) {
   dgf_mark_t mark;
-  if (read_csr(mhpmevent3) == 0) dgf_select_events();
+  uint64_t turn = DGF_REG64(DGF_FROMHOST);
+  if (turn != 0 && read_csr(mhpmevent3) == 0) dgf_select_events(turn - 1);
   dgf_read_events(mark.events);
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(mark.instret), "=r"(mark.cycle)

@@ -892,7 +892,10 @@ module tb_lsu;
       // commit, in order, up to four a cycle; atomics commit alone
       if (head_op < disp && complete(head_op) && (op_exc[head_op] || op_replay[head_op])) begin
         flush_now = 1;
-        if (!op_exc[head_op] && op_kind[head_op] == OP_LOAD) n_order_flushes++;
+        if (!op_exc[head_op] && op_kind[head_op] == OP_LOAD) begin
+          flush.replay = 1;
+          n_order_flushes++;
+        end
         if (op_exc[head_op]) begin
           n_faults++;
           if (!op_expect_fault[head_op] &&
