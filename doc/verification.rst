@@ -79,8 +79,9 @@ With ``+perf_turn=N`` the testbench places N + 1 in ``fromhost``, and a
 kernel's first ``dgf_mark`` then programs the six counters for turn N.
 Without it ``fromhost`` reads 0 and the selectors are left alone, so the
 program's commits still match Spike's. ``dgf_perf_since`` reports the six
-counts after the cycles and instructions (``perf 2`` to ``perf 7``). ``make measure`` runs each
-integer kernel once a turn and refuses a kernel whose two windows differ.
+counts after the cycles and instructions (``perf 2`` to ``perf 7``).
+``make measure`` runs each integer kernel once a turn and refuses a kernel
+whose two windows differ.
 
 .. list-table::
    :header-rows: 1
