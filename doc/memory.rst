@@ -8,7 +8,7 @@ stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
 gives the rules the RTL must keep and the address translation, then the
-two Murphi models that checked them before the RTL was written, what those
+Murphi models that checked them before the RTL was written, what those
 models decided and found, and the tests that follow from their
 counterexamples. What is seen at the
 ports is specified in the interface chapter.
@@ -399,7 +399,7 @@ Events 3 and 5 count the misses that the ITLB and the DTLB launch.
 Protocol models
 ---------------
 
-Both models are in ``model/`` and ``make model`` runs them. ``make
+The models are in ``model/`` and ``make model`` runs them. ``make
 model-variants`` switches off each rule of the design that the models
 depend on, one at a time, and fails unless the checker reports an error
 for every such copy. Each model compiles with rumur and ``-O2 -mcx16``, and
@@ -428,6 +428,33 @@ The model checks that:
   of one line are outstanding,
 * from every reachable state all requests can complete (a liveness
   property), which also rules out deadlock.
+
+Store-set ordering model
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dgf_lsu_order.m`` runs a loop of four static instructions, two loads and
+two stores in either order up to rotation, so the predictor trained in one
+pass steers the next. Each rule firing is one event of any unit in any
+order: dispatch with the store-set lookup, a STA (which searches the load
+queue and wakes the loads and stores that wait on its store-queue index),
+a STD, a load issue, commit, the drain of one store, a mispredict of a
+branch before any in-flight entry, and the periodic clear of the store-set
+ID table. Loads issue past every older store of unknown address that the
+predictor does not name. A marked load flushes itself and everything
+younger at the head, and its pc and the marking store's pc join one set
+(the lower ID when both have one). Sizes are a four-entry ROB, a two-entry
+circular store queue, two addresses and two sets, and a store's set ID is
+its pc modulo two, so the two stores can alias.
+
+The model checks that:
+
+* every committed load returns the architectural value of its address
+  (the youngest older store),
+* in every state the in-flight instructions can finish without a new
+  dispatch or a mispredict, so no load or store waits on a store-queue
+  index that will never broadcast a STA,
+* a load never violates against an older store of the set it looked up at
+  dispatch, which would mean the predictor failed on a pair it holds.
 
 LSU pipeline model
 ~~~~~~~~~~~~~~~~~~
@@ -479,9 +506,16 @@ Results
      - 253,521
      - 42
      - no error
+   * - Store-set ordering
+     - 2 loads, 2 stores, 2 addresses, 2 sets
+     - 482,969
+     - 27
+     - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included.
+included, and on three threads for the ordering model. Each of the
+ordering model's five rules, removed alone, gives an error after at most
+136,373 states (16 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,6 +534,14 @@ leaves out:
 * misaligned accesses, LR, fences, I/O accesses, the DTLB and page walks,
 * the starvation limit of the drain (loads win the tag port whenever they
   issue).
+
+The ordering model works on whole words and leaves byte merges, the
+cache and the drain pipeline to the LSU pipeline model. It folds a load's
+search and result into one event, so a STA that meets a load in flight is
+covered only by that model. It has no address dependences between
+instructions, because the progress check already refuses a wait that
+needs a later instruction to end. It does not check that a trained pair
+stops violating after a clear of the ID table, nor any interval.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
@@ -545,6 +587,26 @@ Decisions made while modelling
    * - Can fill data block the write-back acknowledgement?
      - No. The MSHR holds the fill until the victim has a write-back
        slot, and the acknowledgement travels on its own path.
+   * - When is a last-fetched-store entry cleared?
+     - When the STA of its store executes. Cleared at the drain, a load
+       dispatched between that STA and the drain waits for a broadcast
+       that has already happened and hangs (``CLEAR_LFST_AT_STA``).
+   * - What does a squash do to the last-fetched-store table?
+     - It clears every entry that names a killed store, or a load fetched
+       after the squash waits on an empty store-queue index for ever
+       (``CLEAR_LFST_ON_SQUASH``). Cleared to nothing, the entry lets a
+       refetched load pass an older store of the set that still waits for
+       its address, and violate again against a pair the predictor holds
+       (``RESTORE_LFST_ON_SQUASH``). The model therefore points the entry
+       at the youngest surviving store of the set without an address. The
+       predictor described above clears the entry instead, which costs a
+       flush in that case but never a wrong value or a hang.
+   * - Must stores of one set execute in order?
+     - Yes. A load waits only for the youngest store of its set, so an
+       older store of the set whose STA comes later still catches it
+       (``STORE_SET_ORDER``).
+   * - Which load does a STA mark when several have read its bytes?
+     - The oldest. The younger ones are flushed with it.
 
 Clearing ``VISIBLE_UNTIL_LANDING``, which hides a store from the search
 once its drain has started, produces no error at the checked sizes. The
@@ -621,9 +683,67 @@ model's comparison passes and the stated AXI order holds.
      - A store whose address is late (after a load miss), then a
        younger load of the same bytes that the predictor does not name.
        The load returns the store data after a flush at the head.
+   * - ``dv/tests/cases/directed/lsu_set_executed.S``
+     - ``CLEAR_LFST_AT_STA``
+     - A store and a load of one trained set, first with slow divides
+       for the store's address, then with divides that exit early so the
+       STA executes before the load is dispatched. The next round's store
+       address depends on the load. The program ends, and event 15 does
+       not count in the second half.
+   * - ``dv/tests/cases/directed/lsu_set_squash.S``
+     - ``CLEAR_LFST_ON_SQUASH``, ``RESTORE_LFST_ON_SQUASH``
+     - Two stores and a load of one set with a late, pseudo-random branch
+       between the stores, so the second store is often fetched on the
+       wrong path and squashed while the load waits on it. The program
+       ends, every load returns the right store's data, and violations
+       stop after training (at most 6 in 96 rounds).
+   * - ``dv/tests/cases/directed/lsu_set_loop.S``
+     - ``STORE_SET_ORDER``
+     - A store with a late address and a younger load of its bytes, in a
+       loop of 32 rounds: between 1 and 4 violations, and at least 28
+       store-set waits. A second loop has two stores of the set to the
+       same bytes, the younger with its address first, with the same
+       limits.
    * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded
        in a loop, so A can be evicted between its refill and the load's
        reissue. The load completes with the right data and the program
        does not hang.
+
+Further programs check ordering cases that no model covers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Program and expected result
+   * - ``dv/tests/cases/directed/lsu_set_partial.S``
+     - A word store with a late address into the upper half of the
+       dword that the next load reads, then two word stores that fill the
+       dword, the second late, then a store whose data is late. The loads
+       merge store and cache bytes, and two stores, and the limits of
+       ``lsu_set_loop.S`` hold, with at least 28 store-data waits (event
+       17) in the last loop.
+   * - ``dv/tests/cases/directed/lsu_split_store_violation.S``
+     - A misaligned doubleword store with a late address, then a load of
+       only its second half's bytes, at every offset in a line, across a
+       line and across a page. The second half's search marks the load,
+       which returns the merged bytes, and event 15 counts.
+   * - ``dv/tests/cases/directed/lsu_atomic_violation.S``
+     - ``amoadd.d``, ``amoswap.w`` and ``sc.d`` with late addresses, each
+       followed by a load of its bytes. The loads return the atomic's
+       result, and event 15 counts at least twice.
+   * - ``dv/tests/cases/directed/lsu_split_store_fault.S``
+     - Misaligned stores in S-mode from a writable page into a read-only
+       one and the reverse. No byte is written on either page, the cause
+       is a store page fault, and ``stval`` holds the first byte of the
+       second page, or the store's address when the first half faults.
+   * - ``dv/tests/cases/directed/lrsc_evict.S``
+     - LR, a wait of 512 cycles (four times the 128-cycle hold), then
+       loads of 16 lines of the reserved line's D-cache set. The SC fails
+       and writes nothing. The same wait without the loads leaves the
+       reservation in place. The testbench tells the reference model to
+       drop its reservation when the core retires an SC without a store.
+

@@ -9,6 +9,7 @@ package dgf_tb_pkg;
   // test devices
   localparam logic [39:0] IoBase = 40'h00_1000_0000;
   localparam logic [39:0] ToHost = IoBase + 40'h00;
+  localparam logic [39:0] FromHost = IoBase + 40'h08;
   localparam logic [39:0] IntControl = IoBase + 40'h10;
   localparam logic [39:0] MtimeCmp = IoBase + 40'h18;
   localparam logic [39:0] Mtime = IoBase + 40'h20;
@@ -79,6 +80,7 @@ package dgf_tb_pkg;
   );
   import "DPI-C" function void dgf_ref_set_rd(input longint unsigned value);
   import "DPI-C" function void dgf_ref_set_mip(input longint unsigned mip);
+  import "DPI-C" function void dgf_ref_drop_reservation();
   import "DPI-C" function void dgf_ref_set_time(input longint unsigned mtime);
   import "DPI-C" function longint unsigned dgf_ref_read_reg(
     input int fp,
@@ -187,8 +189,10 @@ package dgf_tb_pkg;
   endfunction
 
   function automatic void io_reset();
+    int turn;
     foreach (io_regs[i]) io_regs[i] = '0;
     io_regs[io_index(MtimeCmp)] = '1;
+    if ($value$plusargs("perf_turn=%d", turn)) io_regs[io_index(FromHost)] = 64'(turn + 1);
     foreach (order_regs[i]) order_regs[i] = '0;
     perf_count = 0;
     console_line = "";
