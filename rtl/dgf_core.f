@@ -89,6 +89,7 @@ rtl/dcache/dgf_dcache_amo.sv
 rtl/dcache/dgf_dcache_drain.sv
 rtl/dcache/dgf_dcache_head.sv
 rtl/dcache/dgf_dcache_miss.sv
+rtl/dcache/dgf_dcache_prefetch.sv
 rtl/dcache/dgf_dcache_request.sv
 rtl/dcache/dgf_dcache_victim.sv
 rtl/dcache/dgf_dcache_writeback.sv

@@ -16,4 +16,5 @@ rtl/dcache/dgf_dcache_request.sv
 rtl/dcache/dgf_dcache_drain.sv
 rtl/dcache/dgf_dcache_head.sv
 rtl/dcache/dgf_dcache_miss.sv
+rtl/dcache/dgf_dcache_prefetch.sv
 rtl/dcache/dgf_dcache.sv

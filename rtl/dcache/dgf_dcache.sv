@@ -59,6 +59,7 @@ module dgf_dcache
   mshr_state_e [DC_MSHRS-1:0] mshr_state;
   line_addr_t [DC_MSHRS-1:0] mshr_line;
   dc_way_t [DC_MSHRS-1:0] mshr_way;
+  logic [DC_MSHRS-1:0] mshr_prefetch;
 
   // requests to the l2
   logic request_take;
@@ -70,6 +71,7 @@ module dgf_dcache
   logic [1:0] install_phase;
   logic install_error;
   logic install_writes;
+  logic install_prefetch;
   dc_set_t install_set;
   dc_way_t install_way;
   dc_tag_t install_tag;
@@ -160,6 +162,17 @@ module dgf_dcache
   pipe_kind_e issue_kind;
   word_addr_t issue_addr;
 
+  // prefetcher
+  logic near_valid;
+  line_addr_t near_line;
+  logic far_valid;
+  line_addr_t far_line;
+  logic near_urgent;
+  logic [$clog2(PfWaitLimit+1)-1:0] near_wait;
+  dc_tag_t near_tag_q;
+  logic late_merge;
+  logic first_hit;
+
   assign pipe_wants = head_can_issue || ptw_can_issue || drain_can_issue;
   assign evict_wants = evict_tag_wanted;
   assign starved = (starve_count == StarveLimit[$bits(starve_count)-1:0]);
@@ -189,6 +202,8 @@ module dgf_dcache
       tag_owner = TAG_EVICT;
     end else if (pipe_wants && (starved || !lsu.load_valid)) begin
       tag_owner = TAG_PIPE;
+    end else if (near_valid && (near_urgent || !lsu.load_valid)) begin
+      tag_owner = TAG_PREFETCH;
     end else if (lsu.load_valid) begin
       tag_owner = TAG_LOAD;
     end else begin
@@ -204,11 +219,12 @@ module dgf_dcache
     tag_en = (tag_owner != TAG_IDLE);
     tag_we = (tag_owner == TAG_INSTALL_WRITE) || (tag_owner == TAG_WALK);
     case (tag_owner)
-      TAG_WALK:  tag_addr = walk_set;
-      TAG_LOAD:  tag_addr = lsu.load_index[PAGE_OFFSET_W-1:LINE_OFFSET_W];
-      TAG_PIPE:  tag_addr = set_of(issue_addr);
+      TAG_WALK: tag_addr = walk_set;
+      TAG_LOAD: tag_addr = lsu.load_index[PAGE_OFFSET_W-1:LINE_OFFSET_W];
+      TAG_PIPE: tag_addr = set_of(issue_addr);
       TAG_EVICT: tag_addr = evict_set;
-      default:   tag_addr = install_set;
+      TAG_PREFETCH: tag_addr = near_line[PAGE_OFFSET_W-1:LINE_OFFSET_W];
+      default: tag_addr = install_set;
     endcase
   end
 
@@ -238,9 +254,28 @@ module dgf_dcache
     end
   end
 
+  // a waiting near prefetch takes the port from a load after a few cycles; the load is nacked
+  assign near_urgent = (near_wait == PfWaitLimit[$bits(near_wait)-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near_wait <= '0;
+    end else if (!near_valid || (tag_owner == TAG_PREFETCH)) begin
+      near_wait <= '0;
+    end else if (!near_urgent) begin
+      near_wait <= near_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_owner == TAG_PREFETCH) near_tag_q <= near_line[PADDR_W-1:PAGE_OFFSET_W];
+  end
+
   // lookup: whichever access read the tags last cycle compares now
   logic lookup_load;
   logic lookup_pipe;
+  logic lookup_prefetch;
+  logic prefetch_room;
   logic lookup_valid;
   dc_set_t lookup_set;
   dc_tag_t lookup_tag;
@@ -264,12 +299,16 @@ module dgf_dcache
   logic [DcWayWidth-1:0] victim_pointer;
 
   // the source is known from the last cycle's port owner; a kill only gates the result late
-  assign lookup_load  = (tag_owner_q == TAG_LOAD) && dc1_valid && !lsu.load_kill;
-  assign lookup_pipe  = (tag_owner_q == TAG_PIPE) && s1.valid;
-  assign lookup_valid = lookup_load || lookup_pipe;
-  assign lookup_set   = lookup_set_q;
-  assign lookup_tag   = (tag_owner_q == TAG_LOAD) ? lsu.load_ptag : tag_of(s1.addr);
-  assign lookup_line  = {lookup_tag, lookup_set};
+  assign lookup_load = (tag_owner_q == TAG_LOAD) && dc1_valid && !lsu.load_kill;
+  assign lookup_pipe = (tag_owner_q == TAG_PIPE) && s1.valid;
+  assign lookup_prefetch = (tag_owner_q == TAG_PREFETCH);
+  assign lookup_valid = lookup_load || lookup_pipe || lookup_prefetch;
+  assign lookup_set = lookup_set_q;
+  assign lookup_tag = (tag_owner_q == TAG_LOAD) ? lsu.load_ptag :
+      (tag_owner_q == TAG_PREFETCH) ? near_tag_q : tag_of(
+      s1.addr
+  );
+  assign lookup_line = {lookup_tag, lookup_set};
 
   always_comb begin
     for (int w = 0; w < DcWays; w++) begin
@@ -330,8 +369,11 @@ module dgf_dcache
       .reserved   (reserved)
   );
 
+  // near prefetches hold at most a few of the mshrs, and are dropped rather than queued
+  assign prefetch_room = ($countones(mshr_prefetch & ~free_vector) < PfNearMshrs);
+
   assign allocate = lookup_valid && !lookup_hit && !lookup_match && !(|stale_vector) &&
-      any_free && victim_ok;
+      any_free && victim_ok && (!lookup_prefetch || prefetch_room);
 
   // pipe kills: the install owns its way's port, and an access that loses
   // the port replays with every younger one
@@ -709,52 +751,57 @@ module dgf_dcache
 
   // miss status registers and the refill install
   dgf_dcache_miss miss (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .allocate      (allocate),
-      .allocate_id   (free_id),
-      .allocate_line (lookup_line),
-      .allocate_way  (victim_way),
-      .state         (mshr_state),
-      .line          (mshr_line),
-      .way           (mshr_way),
-      .victim_pointer(victim_pointer),
-      .miss_event    (events.dcache_miss),
-      .s1_valid      (s1.valid),
-      .s1_set        (set_of(s1.addr)),
-      .s2_valid      (s2.valid),
-      .s2_set        (set_of(s2.addr)),
-      .s3_valid      (s3.valid),
-      .s3_set        (set_of(s3.addr)),
-      .evict_busy    (evict_busy),
-      .evict_set     (evict_set),
-      .evict_way     (evict_way),
-      .evict_done    (evict_mshr_done),
-      .evict_id      (evict_mshr),
-      .clean_set     (clean_set),
-      .probe_dirty   (probe_dirty),
-      .probe_for_mshr(probe_for_mshr),
-      .probe_set     (probe_set),
-      .wb_busy       (wb_state != WB_IDLE),
-      .wb_line       (wb_line),
-      .request_taken (request_take && (request_source == REQUEST_MSHR)),
-      .request_id    (request_mshr),
-      .send_ready    (send_ready),
-      .evict_pending (evict_pending),
-      .line_response (line_response),
-      .response_id   (mem.resp_id),
-      .response_data (mem.resp_data),
-      .response_error(mem.resp_error),
-      .install_active(install_active),
-      .install_error (install_error),
-      .install_phase (install_phase),
-      .install_set   (install_set),
-      .install_way   (install_way),
-      .install_tag   (install_tag),
-      .install_row   (install_row),
-      .refill_valid  (refill_valid_q),
-      .refill_mshr   (refill_mshr_q),
-      .refill_error  (refill_error_q)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .allocate         (allocate),
+      .allocate_id      (free_id),
+      .allocate_line    (lookup_line),
+      .allocate_way     (victim_way),
+      .allocate_prefetch(lookup_prefetch),
+      .demote           (late_merge),
+      .demote_id        (match_id),
+      .prefetch         (mshr_prefetch),
+      .state            (mshr_state),
+      .line             (mshr_line),
+      .way              (mshr_way),
+      .victim_pointer   (victim_pointer),
+      .miss_event       (events.dcache_miss),
+      .s1_valid         (s1.valid),
+      .s1_set           (set_of(s1.addr)),
+      .s2_valid         (s2.valid),
+      .s2_set           (set_of(s2.addr)),
+      .s3_valid         (s3.valid),
+      .s3_set           (set_of(s3.addr)),
+      .evict_busy       (evict_busy),
+      .evict_set        (evict_set),
+      .evict_way        (evict_way),
+      .evict_done       (evict_mshr_done),
+      .evict_id         (evict_mshr),
+      .clean_set        (clean_set),
+      .probe_dirty      (probe_dirty),
+      .probe_for_mshr   (probe_for_mshr),
+      .probe_set        (probe_set),
+      .wb_busy          (wb_state != WB_IDLE),
+      .wb_line          (wb_line),
+      .request_taken    (request_take && (request_source == REQUEST_MSHR)),
+      .request_id       (request_mshr),
+      .send_ready       (send_ready),
+      .evict_pending    (evict_pending),
+      .line_response    (line_response),
+      .response_id      (mem.resp_id),
+      .response_data    (mem.resp_data),
+      .response_error   (mem.resp_error),
+      .install_active   (install_active),
+      .install_error    (install_error),
+      .install_phase    (install_phase),
+      .install_set      (install_set),
+      .install_way      (install_way),
+      .install_tag      (install_tag),
+      .install_row      (install_row),
+      .install_prefetch (install_prefetch),
+      .refill_valid     (refill_valid_q),
+      .refill_mshr      (refill_mshr_q),
+      .refill_error     (refill_error_q)
   );
 
   assign probe_dirty = dirty_bits[probe_set];
@@ -811,6 +858,8 @@ module dgf_dcache
       .io_load_pending (io_load_pending),
       .io_load_addr    (io_load_addr),
       .io_load_size    (io_load_size),
+      .prefetch_pending(far_valid),
+      .prefetch_line   (far_line),
       .take            (request_take),
       .source          (request_source),
       .mshr            (request_mshr),
@@ -842,10 +891,67 @@ module dgf_dcache
   assign buserr.kind  = BUSERR_STORE_FILL;
   assign buserr.addr  = buserr_addr_q;
 
-  // prefetch events
-  assign events.prefetch_near   = 1'b0;
-  assign events.prefetch_far    = 1'b0;
-  assign events.prefetch_useful = 1'b0;
-  assign events.prefetch_late   = 1'b0;
+  // prefetcher, trained by demand misses and first hits to prefetched lines
+  logic train_load;
+  logic train_store;
+  logic [7:0] dc1_pc_hash;
+
+  always_ff @(posedge clk) begin
+    dc1_pc_hash <= lsu.load_pc_hash;
+  end
+
+  assign late_merge = lookup_load && !lookup_hit && lookup_match && !match_filling &&
+      mshr_prefetch[match_id];
+  assign train_load = lookup_load && ((!lookup_hit && allocate) || late_merge || first_hit);
+  assign train_store = lookup_pipe && (s1.kind == OP_DRAIN) && !lookup_hit && allocate;
+
+  dgf_dcache_prefetch prefetch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .train_load      (train_load),
+      .train_store     (train_store),
+      .train_line      (lookup_line),
+      .train_pc_hash   (dc1_pc_hash),
+      .lookup_load_hit (lookup_load && lookup_hit),
+      .lookup_set      (lookup_set),
+      .lookup_way      (hit_way),
+      .first_hit       (first_hit),
+      .install_done    (install_active && (install_phase == 2'd3)),
+      .install_prefetch(install_prefetch && !install_error),
+      .install_set     (install_set),
+      .install_way     (install_way),
+      .near_allocated  (allocate && lookup_prefetch),
+      .late_merge      (late_merge),
+      .near_valid      (near_valid),
+      .near_line       (near_line),
+      .near_taken      (tag_owner == TAG_PREFETCH),
+      .far_valid       (far_valid),
+      .far_line        (far_line),
+      .far_taken       (request_take && (request_source == REQUEST_PREFETCH))
+  );
+
+  logic prefetch_near_q;
+  logic prefetch_far_q;
+  logic prefetch_useful_q;
+  logic prefetch_late_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_near_q   <= 1'b0;
+      prefetch_far_q    <= 1'b0;
+      prefetch_useful_q <= 1'b0;
+      prefetch_late_q   <= 1'b0;
+    end else begin
+      prefetch_near_q   <= allocate && lookup_prefetch;
+      prefetch_far_q    <= request_take && (request_source == REQUEST_PREFETCH);
+      prefetch_useful_q <= first_hit;
+      prefetch_late_q   <= late_merge;
+    end
+  end
+
+  assign events.prefetch_near   = prefetch_near_q;
+  assign events.prefetch_far    = prefetch_far_q;
+  assign events.prefetch_useful = prefetch_useful_q;
+  assign events.prefetch_late   = prefetch_late_q;
 
 endmodule

@@ -10,6 +10,10 @@ module dgf_dcache_miss
     input  mshr_id_t                   allocate_id,
     input  line_addr_t                 allocate_line,
     input  dc_way_t                    allocate_way,
+    input  logic                       allocate_prefetch,
+    input  logic                       demote,
+    input  mshr_id_t                   demote_id,
+    output logic        [DC_MSHRS-1:0] prefetch,
     output mshr_state_e [DC_MSHRS-1:0] state,
     output line_addr_t  [DC_MSHRS-1:0] line,
     output dc_way_t     [DC_MSHRS-1:0] way,
@@ -55,6 +59,7 @@ module dgf_dcache_miss
     output dc_way_t                     install_way,
     output dc_tag_t                     install_tag,
     output dc_row_t                     install_row,
+    output logic                        install_prefetch,
     output logic                        refill_valid,
     output mshr_id_t                    refill_mshr,
     output logic                        refill_error
@@ -69,6 +74,7 @@ module dgf_dcache_miss
   assign install_way = way[install_mshr];
   assign install_tag = line[install_mshr][PADDR_W-1:PAGE_OFFSET_W];
   assign install_row = refill_buffer[install_phase*DcRowBits+:DcRowBits];
+  assign install_prefetch = prefetch[install_mshr];
 
   // a victim is looked at once nothing in flight may still write its set
   always_comb begin
@@ -101,8 +107,12 @@ module dgf_dcache_miss
       state <= '{default: MSHR_FREE};
       victim_pointer <= '0;
       miss_event <= 1'b0;
+      prefetch <= '0;
     end else begin
-      miss_event <= allocate;
+      miss_event <= allocate && !allocate_prefetch;
+      // a demand miss that joins a prefetch makes the line its own
+      if (demote) prefetch[demote_id] <= 1'b0;
+      if (allocate) prefetch[allocate_id] <= allocate_prefetch;
       for (int m = 0; m < DC_MSHRS; m++) begin
         case (state[m])
           MSHR_CHECK:

@@ -18,10 +18,32 @@ package dgf_dcache_pkg;
   localparam int StarveLimit = 8;
   localparam int ReservationHold = 128;
 
+  // prefetcher
+  localparam int PfStrideEntries = 8;
+  localparam int PfStrideIndexWidth = 3;
+  localparam int PfStridePcTagWidth = 5;
+  localparam int PfStridePageTagWidth = 6;
+  localparam logic [1:0] PfStrideConfidence = 2'd1;
+  localparam int PfStreamEntries = 4;
+  localparam int PfStreamIndexWidth = 2;
+  localparam int PfStreamPageTagWidth = 10;
+  localparam logic [1:0] PfStreamConfidence = 2'd1;
+  localparam int PfListEntries = 8;
+  localparam int PfListIndexWidth = 3;
+  // near distance 4 steps, far distance 12 steps
+  localparam int PfNearShift = 2;
+  localparam int PfFarShift = 3;
+  localparam int PfNearMshrs = 4;
+  localparam int PfWaitLimit = 4;
+  localparam int PfEpochWidth = 5;
+  localparam logic [PfEpochWidth-1:0] PfRaiseUseful = 5'd16;
+  localparam logic [PfEpochWidth-1:0] PfLowerUseful = 5'd8;
+
   // request ids on the l2 port besides the mshr numbers
   localparam logic [L2_REQ_ID_W-1:0] WritebackReqId = 4'd10;
   localparam logic [L2_REQ_ID_W-1:0] IoStoreReqId = 4'd11;
   localparam logic [L2_REQ_ID_W-1:0] IoLoadReqId = 4'd12;
+  localparam logic [L2_REQ_ID_W-1:0] PrefetchReqId = 4'd13;
 
   typedef logic [PADDR_W-1:LINE_OFFSET_W] line_addr_t;
   typedef logic [PADDR_W-1:3] word_addr_t;
@@ -47,7 +69,8 @@ package dgf_dcache_pkg;
     TAG_INSTALL_WRITE,
     TAG_LOAD,
     TAG_PIPE,
-    TAG_EVICT
+    TAG_EVICT,
+    TAG_PREFETCH
   } tag_owner_e;
 
   typedef enum logic [2:0] {
@@ -104,11 +127,12 @@ package dgf_dcache_pkg;
     CLEAN_RELEASE
   } clean_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     REQUEST_WRITEBACK,
     REQUEST_MSHR,
     REQUEST_IO_STORE,
-    REQUEST_IO_LOAD
+    REQUEST_IO_LOAD,
+    REQUEST_PREFETCH
   } request_source_e;
 
   typedef enum logic [1:0] {

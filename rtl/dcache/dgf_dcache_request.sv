@@ -18,6 +18,8 @@ module dgf_dcache_request
     input logic                          io_load_pending,
     input paddr_t                        io_load_addr,
     input mem_size_e                     io_load_size,
+    input logic                          prefetch_pending,
+    input line_addr_t                    prefetch_line,
 
     output logic            take,
     output request_source_e source,
@@ -52,9 +54,11 @@ module dgf_dcache_request
       source = REQUEST_MSHR;
     end else if (io_store_pending) begin
       source = REQUEST_IO_STORE;
-    end else begin
+    end else if (io_load_pending) begin
       source = REQUEST_IO_LOAD;
-      any = io_load_pending;
+    end else begin
+      source = REQUEST_PREFETCH;
+      any = prefetch_pending;
     end
   end
 
@@ -104,6 +108,12 @@ module dgf_dcache_request
           req_addr <= {io_store_addr, io_offset};
           req_id   <= IoStoreReqId;
           req_size <= io_size;
+        end
+        REQUEST_PREFETCH: begin
+          req_kind <= MEM_PREFETCH;
+          req_addr <= {prefetch_line, 6'd0};
+          req_id   <= PrefetchReqId;
+          req_size <= SIZE_D;
         end
         default: begin
           req_kind <= MEM_READ_IO;
