@@ -116,6 +116,7 @@ module dgf_l2
   logic [L2_MSHRS-1:0] mshr_port;
   logic [L2_MSHRS-1:0][L2_REQ_ID_W-1:0] mshr_req_id;
   logic [L2_MSHRS-1:0] mshr_prefetch;
+  logic [L2_MSHRS-1:0] mshr_state_busy;
   logic [L2_MSHRS-1:0] mshr_error;
   logic [L2_MSHRS-1:0][BeatWidth-1:0] mshr_beat;
 
@@ -243,6 +244,7 @@ module dgf_l2
     mshr_free_any = 1'b0;
     mshr_free_id  = '0;
     for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      mshr_state_busy[m] = (mshr_state[m] != L2_MSHR_FREE);
       if (mshr_state[m] == L2_MSHR_FREE) begin
         mshr_free_any = 1'b1;
         mshr_free_id  = l2_mshr_id_t'(m);
@@ -348,6 +350,8 @@ module dgf_l2
   logic write_miss;
   logic io_read;
   logic io_write;
+  logic prefetch_drop;
+  logic prefetch_room_q;
   logic evict;
   logic respond;
   logic respond_banks;
@@ -366,6 +370,7 @@ module dgf_l2
     write_miss = 1'b0;
     io_read = 1'b0;
     io_write = 1'b0;
+    prefetch_drop = 1'b0;
     if (lookup && (op_kind == OP_PORT)) begin
       case (op_req_kind)
         MEM_READ_LINE, MEM_PREFETCH:
@@ -373,10 +378,17 @@ module dgf_l2
           if (hit) begin
             accept   = 1'b1;
             read_hit = 1'b1;
-          end else if (mshr_free_any && victim_ok && (!victim_dirty || wb_room)) begin
+          end else if (mshr_free_any && victim_ok && (!victim_dirty || wb_room) &&
+                       (prefetch_room_q || (op_req_kind != MEM_PREFETCH))) begin
             accept = 1'b1;
             read_miss = 1'b1;
+          end else if (op_req_kind == MEM_PREFETCH) begin
+            accept = 1'b1;
+            prefetch_drop = 1'b1;
           end
+        end else if (op_req_kind == MEM_PREFETCH) begin
+          accept = 1'b1;
+          prefetch_drop = 1'b1;
         end
         // only the d-cache port writes
         MEM_WRITE_LINE:
@@ -424,7 +436,7 @@ module dgf_l2
       respond = (op_req_kind == MEM_PREFETCH);
     end else if (((write_hit || write_miss) && accept) || (pipe_state == PIPE_WRITE)) begin
       respond = 1'b1;
-    end else if (io_write) begin
+    end else if (io_write || prefetch_drop) begin
       respond = 1'b1;
     end
   end
@@ -667,6 +679,15 @@ module dgf_l2
   end
 
   assign events.l2_miss = l2_miss_q;
+
+  // a prefetch never takes the last few miss registers, which stay for demand
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_room_q <= 1'b0;
+    end else begin
+      prefetch_room_q <= ($countones(mshr_state_busy) <= L2_MSHRS - L2PrefetchReserve);
+    end
+  end
 
   // read address channel
   logic [L2_MSHRS-1:0] send_vector;

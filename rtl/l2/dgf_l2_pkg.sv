@@ -10,6 +10,9 @@ package dgf_l2_pkg;
   localparam int BeatWidth = 2;
   localparam int ReadBufferDepth = 2;
 
+  // miss registers that a far prefetch leaves free for demand
+  localparam int L2PrefetchReserve = 4;
+
   // a line response to one requester follows the previous one by at least this many cycles
   localparam int LineResponseGap = 4;
 
