@@ -172,6 +172,7 @@ module dgf_dcache
   dc_tag_t near_tag_q;
   logic late_merge;
   logic first_hit;
+  logic lookup_drain;
 
   assign pipe_wants = head_can_issue || ptw_can_issue || drain_can_issue;
   assign evict_wants = evict_tag_wanted;
@@ -902,32 +903,33 @@ module dgf_dcache
 
   assign late_merge = lookup_load && !lookup_hit && lookup_match && !match_filling &&
       mshr_prefetch[match_id];
+  assign lookup_drain = lookup_pipe && (s1.kind == OP_DRAIN);
   assign train_load = lookup_load && ((!lookup_hit && allocate) || late_merge || first_hit);
-  assign train_store = lookup_pipe && (s1.kind == OP_DRAIN) && !lookup_hit && allocate;
+  assign train_store = lookup_drain && ((!lookup_hit && allocate) || first_hit);
 
   dgf_dcache_prefetch prefetch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .train_load      (train_load),
-      .train_store     (train_store),
-      .train_line      (lookup_line),
-      .train_pc_hash   (dc1_pc_hash),
-      .lookup_load_hit (lookup_load && lookup_hit),
-      .lookup_set      (lookup_set),
-      .lookup_way      (hit_way),
-      .first_hit       (first_hit),
-      .install_done    (install_active && (install_phase == 2'd3)),
-      .install_prefetch(install_prefetch && !install_error),
-      .install_set     (install_set),
-      .install_way     (install_way),
-      .near_allocated  (allocate && lookup_prefetch),
-      .late_merge      (late_merge),
-      .near_valid      (near_valid),
-      .near_line       (near_line),
-      .near_taken      (tag_owner == TAG_PREFETCH),
-      .far_valid       (far_valid),
-      .far_line        (far_line),
-      .far_taken       (request_take && (request_source == REQUEST_PREFETCH))
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .train_load       (train_load),
+      .train_store      (train_store),
+      .train_line       (lookup_line),
+      .train_pc_hash    (dc1_pc_hash),
+      .lookup_demand_hit((lookup_load || lookup_drain) && lookup_hit),
+      .lookup_set       (lookup_set),
+      .lookup_way       (hit_way),
+      .first_hit        (first_hit),
+      .install_done     (install_active && (install_phase == 2'd3)),
+      .install_prefetch (install_prefetch && !install_error),
+      .install_set      (install_set),
+      .install_way      (install_way),
+      .near_allocated   (allocate && lookup_prefetch),
+      .late_merge       (late_merge),
+      .near_valid       (near_valid),
+      .near_line        (near_line),
+      .near_taken       (tag_owner == TAG_PREFETCH),
+      .far_valid        (far_valid),
+      .far_line         (far_line),
+      .far_taken        (request_take && (request_source == REQUEST_PREFETCH))
   );
 
   logic prefetch_near_q;

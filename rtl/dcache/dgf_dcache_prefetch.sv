@@ -12,7 +12,7 @@ module dgf_dcache_prefetch
     input logic       [7:0] train_pc_hash,
 
     // demand hits and installs, for the prefetched-line list
-    input  logic    lookup_load_hit,
+    input  logic    lookup_demand_hit,
     input  dc_set_t lookup_set,
     input  dc_way_t lookup_way,
     output logic    first_hit,
@@ -295,7 +295,7 @@ module dgf_dcache_prefetch
     end
   end
 
-  assign first_hit = lookup_load_hit && (|list_hits);
+  assign first_hit = lookup_demand_hit && (|list_hits);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,7 +303,7 @@ module dgf_dcache_prefetch
       list_pointer <= '0;
     end else begin
       for (int e = 0; e < PfListEntries; e++) begin
-        if ((lookup_load_hit && list_hits[e]) || (install_done &&
+        if ((lookup_demand_hit && list_hits[e]) || (install_done &&
             (prefetched[e].set == install_set) && (prefetched[e].way == install_way))) begin
           prefetched[e].valid <= 1'b0;
         end
