@@ -266,9 +266,10 @@ module dgf_tb_axi_mem
     if (write.request.resp != RespOkay) begin
       // the core records it in mbuserr, which the model cannot see for itself
       bus_error_seen = 1'b1;
-      dgf_ref_set_buserr(
-          int'(write.request.id) < LineIds ? BusErrorWriteBack : BusErrorUncachedStore,
-          64'(write.request.addr));
+      write_errors.push_back('{cycle,
+                              int'(write.request.id) < LineIds ?
+                                  BusErrorWriteBack : BusErrorUncachedStore,
+                              write.request.addr});
       if (is_device(write.request.addr))
         io_log("write-error", write.request.addr, 1 << write.request.size, '0);
       return;
@@ -509,6 +510,8 @@ module dgf_tb_axi_mem
       bytes_peak = 0;
     end else begin
       bytes_moved = read_bytes + write_bytes;
+      bytes_read = read_bytes;
+      bytes_written = write_bytes;
       window_cycles++;
       if (window_cycles == longint'(bandwidth_window)) begin
         if (bytes_moved - window_start > bytes_peak) bytes_peak = bytes_moved - window_start;
@@ -520,6 +523,8 @@ module dgf_tb_axi_mem
 
   // anything in flight, one cycle late
   always @(posedge clk) begin
+    reads_open = reads.size() + int'(read_busy);
+    writes_open = write_requests.size() + writes.size() + int'(b_valid_q);
     busy <= reads.size() != 0 || read_busy || write_requests.size() != 0 ||
            write_bursts.size() != 0 || writes.size() != 0 || b_valid_q || write_collect.beats != 0;
   end

@@ -27,6 +27,7 @@ module dgf_tb_commit_monitor
   localparam logic [11:0] CsrSip = 12'h144;
   localparam logic [11:0] CsrMip = 12'h344;
   localparam logic [11:0] CsrMbuserr = 12'h7c0;
+  localparam longint unsigned WriteErrorDelay = 32;
   localparam logic [6:0] CsrCounters = 7'b1011000;
 
   typedef struct {
@@ -225,6 +226,21 @@ module dgf_tb_commit_monitor
     end
   endfunction
 
+  // The core records a write error some cycles after the bus answers it. A record reaches the
+  // model once it is that old, or earlier when a read of mbuserr shows the core already holds it.
+  function automatic void apply_write_errors(bit have_seen, logic [63:0] seen);
+    logic [63:0] model;
+    while (write_errors.size() != 0) begin
+      model = dgf_ref_read_csr(int'(CsrMbuserr));
+      if (!(cycle - write_errors[0].cycle >= WriteErrorDelay) && !(have_seen && seen != model &&
+          seen[63])) begin
+        break;
+      end
+      dgf_ref_set_buserr(write_errors[0].kind, 64'(write_errors[0].addr));
+      void'(write_errors.pop_front());
+    end
+  endfunction
+
   // interrupt pending bits as the core may have seen them
   function automatic logic [63:0] pending_lines();
     logic [63:0] mip;
@@ -290,7 +306,10 @@ module dgf_tb_commit_monitor
 
     fused = retire.fused[slot];
     if (retire.rd_valid[slot] && !retire.rd_fp[slot] && retire.rd[slot] != 0 && !fused) begin
-      if (is_csr_access(retire.insn[slot], CsrMbuserr)) sync_store_fill(retire.rd_value[slot]);
+      if (is_csr_access(retire.insn[slot], CsrMbuserr)) begin
+        apply_write_errors(1'b1, retire.rd_value[slot]);
+        sync_store_fill(retire.rd_value[slot]);
+      end
     end
     step(first);
     if (first.trap != 0) begin
@@ -495,6 +514,7 @@ module dgf_tb_commit_monitor
       else line_low[2] = cycle;
       if (seip) line_high[3] = cycle;
       else line_low[3] = cycle;
+      apply_write_errors(1'b0, '0);
       dgf_ref_set_time(mtime);
       dgf_ref_set_mip(pending_lines());
       if ($isunknown({retire.valid, retire.trap_valid})) begin

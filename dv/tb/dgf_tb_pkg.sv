@@ -123,6 +123,12 @@ package dgf_tb_pkg;
     logic [63:0]     data;
   } io_store_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    int              kind;
+    logic [39:0]     addr;
+  } write_error_t;
+
   // state shared by the bus model, the monitor and the top; declared values stand for a
   // run that starts every variable at random
   /* verilator lint_off PROCASSINIT */
@@ -141,6 +147,9 @@ package dgf_tb_pkg;
   // committed stores to I/O, waiting for their write on AW/W
   io_store_t io_stores[$];
 
+  // write errors answered on the bus, until the core can have recorded them in mbuserr
+  write_error_t write_errors[$];
+
   // lines whose fill was answered with an error, until a trap or mbuserr accounts for them
   logic [39:0] fill_errors[$];
 
@@ -155,6 +164,10 @@ package dgf_tb_pkg;
   int unsigned bandwidth_window = 1000;
   longint unsigned bytes_moved = 0;
   longint unsigned bytes_peak = 0;
+  longint unsigned bytes_read = 0;
+  int unsigned reads_open = 0;
+  int unsigned writes_open = 0;
+  longint unsigned bytes_written = 0;
 
   function automatic void fail(string reason);
     if (!failed) begin
@@ -198,6 +211,7 @@ package dgf_tb_pkg;
     io_reads.delete();
     io_stores.delete();
     fill_errors.delete();
+    write_errors.delete();
   endfunction
 
   function automatic void io_log(string kind, logic [39:0] addr, int size, logic [63:0] data);
@@ -262,6 +276,7 @@ package dgf_tb_pkg;
       end
       PerfReport: begin
         $display("perf %0d: %0d", perf_count, value);
+        $display("perf-axi %0d: read=%0d write=%0d", perf_count, bytes_read, bytes_written);
         perf_count++;
       end
       default: ;

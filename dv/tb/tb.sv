@@ -64,6 +64,8 @@ module tb;
   int unsigned                     reset_cycles = 16;
   longint unsigned                 reset_mid = 0;
   int unsigned                     reset_mid_length = 8;
+  bit                              reset_mid_writes = 1'b0;
+  localparam longint unsigned ResetMidPatience = 20000;
   bit                              reset_mid_done = 1'b0;
   longint unsigned                 run_start = 0;
   bit                              finishing = 1'b0;
@@ -270,6 +272,7 @@ module tb;
     void'($value$plusargs("reset_cycles=%d", reset_cycles));
     void'($value$plusargs("reset_mid=%d", reset_mid));
     void'($value$plusargs("reset_mid_cycles=%d", reset_mid_length));
+    if ($value$plusargs("reset_mid_writes=%d", value)) reset_mid_writes = value != 0;
     void'($value$plusargs("bandwidth_window=%d", bandwidth_window));
     if (bandwidth_window == 0) bandwidth_window = 1;
     if (!$value$plusargs("elf=%s", elf_path)) elf_path = "";
@@ -290,10 +293,21 @@ module tb;
     run_start = cycle + 1;
 
     // reset in mid traffic, then the program runs again from the start
-    if (reset_mid != 0) begin
+    if (reset_mid != 0 && reset_mid_writes) begin
+      while (elapsed() < reset_mid || ((reads_open == 0 || writes_open == 0) &&
+                                       elapsed() < reset_mid + ResetMidPatience))
+      @(posedge clk);
+      $display("tb: reset at cycle %0d with %0d reads and %0d writes outstanding", cycle,
+               reads_open, writes_open);
+      if (reads_open == 0 || writes_open == 0) begin
+        fail("no cycle with both reads and writes outstanding for the reset");
+      end
+    end else if (reset_mid != 0) begin
       while (elapsed() < reset_mid || (!memory_busy && elapsed() < reset_mid + 1000))
       @(posedge clk);
       $display("tb: reset at cycle %0d with the bus %s", cycle, memory_busy ? "busy" : "idle");
+    end
+    if (reset_mid != 0) begin
       rst_n <= 1'b0;
       repeat (reset_mid_length) @(posedge clk);
       prepare();
