@@ -31,7 +31,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
   wfi_wake amo_sc_irq_sweep lrsc_irq io_order
 # Spike has no bus errors, no mbuserr and no interrupt control register, and
 # may keep a reservation across a trap.
-TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq
+TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events
 
@@ -50,6 +50,10 @@ $(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.S $(TESTS_COMMON) | $(TESTS_BUIL
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
 $(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
+	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
+
+# programs that only make measure runs, too long for the test suite
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/measure/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
 $(TESTS_BUILD)/rand_%.S: $(RANDGEN) | $(TESTS_BUILD)
