@@ -107,14 +107,33 @@ endef
 
 $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))
 
+# programs run again from the start after a reset asserted while the memory model holds both reads
+# and writes, as the test core_reset_<name>
+TB_RESET_ARGS := +reset_mid=2000 +reset_mid_cycles=20 +reset_mid_writes=1
+TB_RESET_PROGRAMS := mem_axi_wb_refill mem_write_errors
+
+define core_reset_test
+TESTS += core_reset_$(1)
+TEST_DEPS_core_reset_$(1) = $(TB_DPI_LIB) $(TESTS_BUILD)/$(1).elf
+TEST_CMD_core_reset_$(1) = $$(call sim_run,$(TB_TEST_RTL) $(TB_F),$$(call sim_dpi_lib,$(TB_DPI_LIB)) \
+  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$(1).elf $(call tb_args,$(1)) $(TB_RESET_ARGS))
+endef
+
+$(foreach t,$(TB_RESET_PROGRAMS),$(eval $(call core_reset_test,$(t))))
+
 # the requirements' performance figures, from the core's own counters and the monitor
 #   make measure    IPC of the integer kernels (warm pass), chase's cycles a load, stream's
-#                   bytes a cycle at 40 cycles of memory latency, and the best-case cycles from a
-#                   mispredicted branch's F1 to correct-path F1
+#                   bytes a cycle at 40 cycles of memory latency, the same over a buffer larger
+#                   than the L2, the AXI read and write bytes a cycle of a copy larger than the
+#                   L2, and the best-case cycles from a mispredicted branch's F1 to correct-path F1
 MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
-MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency
+MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency stream_large copy_large
 MEASURE_ARGS_stream := +mem_latency=40
+MEASURE_ARGS_stream_large := +mem_latency=40
+MEASURE_ARGS_copy_large := +mem_latency=40
+# bytes that stream_large reads, and that copy_large copies, in their measured window
+MEASURE_LARGE_BYTES := 655360
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144
 MEASURE_CHASE_LOADS := 8192
@@ -145,4 +164,15 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS)))
 	  END { printf "stream warm pass at 40 cycles of memory latency: %.2f bytes a cycle at the core (%d bytes in %d cycles)\n", n / c, n, c }' \
 	  $(MEASURE_DIR)/stream.log
 	@grep '^bandwidth' $(MEASURE_DIR)/stream.log | sed 's/^/stream, whole run at the axi port: /'
+	@awk -v n=$(MEASURE_LARGE_BYTES) '/^perf 2:/ { c = $$3 } \
+	  END { if (c == "") { print "FAIL stream_large: no perf lines"; exit 1 } \
+	        printf "stream_large over 640 KiB at 40 cycles of memory latency: %.2f bytes a cycle at the core (%d bytes in %d cycles; at most 8 with one load pipe)\n", n / c, n, c }' \
+	  $(MEASURE_DIR)/stream_large.log
+	@awk -v n=$(MEASURE_LARGE_BYTES) '/^perf 2:/ { c = $$3 } \
+	  /^perf-axi 1:/ { split($$3, r0, "="); split($$4, w0, "=") } \
+	  /^perf-axi 2:/ { split($$3, r1, "="); split($$4, w1, "=") } \
+	  END { if (c == "" || r1[2] == "") { print "FAIL copy_large: no perf lines"; exit 1 } \
+	        printf "copy_large of 640 KiB at 40 cycles of memory latency: axi reads %.2f and writes %.2f bytes a cycle (%d and %d bytes in %d cycles)\n", \
+	          (r1[2] - r0[2]) / c, (w1[2] - w0[2]) / c, r1[2] - r0[2], w1[2] - w0[2], c }' \
+	  $(MEASURE_DIR)/copy_large.log
 	@grep '^mispredict latency' $(MEASURE_DIR)/mispredict_latency.log | sed 's/$$/ (limit 13)/'
