@@ -9,6 +9,7 @@ bind dgf_l2 dgf_l2_chk l2_checker (
       dcache.resp_valid && (dcache.resp_kind == dgf_pkg::MEM_READ_LINE),
       icache.resp_valid && (icache.resp_kind == dgf_pkg::MEM_READ_LINE)
     }),
+    .icache_line_request(icache.req_kind == dgf_pkg::MEM_READ_LINE),
     .mshr_state(mshr_state),
     .mshr_line(mshr_line),
     .slot_busy(slot_busy),

@@ -9,6 +9,7 @@ module dgf_l2_chk
     input logic [1:0] req_ready,
     input logic [1:0] resp_valid,
     input logic [1:0] line_response,
+    input logic icache_line_request,
 
     input logic [L2_MSHRS-1:0][1:0] mshr_state,
     input logic [L2_MSHRS-1:0][PADDR_W-1:LINE_OFFSET_W] mshr_line,
@@ -63,6 +64,13 @@ module dgf_l2_chk
   else begin
     failures++;
     $error("%m: write data changed before it was taken");
+  end
+
+  // the i-cache asks only for lines, so its response data always comes from the banks
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid[0] |-> icache_line_request)
+  else begin
+    failures++;
+    $error("%m: the i-cache sent a request other than a line read");
   end
 
   // nothing moves during the tag walk

@@ -779,9 +779,10 @@ module dgf_l2
   end
 
   // responses: the pipe's own go out two cycles after the lookup, after the request's
-  // ready, and an uncached read's in a free cycle. fill beats leave the banks alone
-  // while a line waits in the read data
-  assign uc_response_go = read_pop_valid && beat_uncached && !resp_valid_q;
+  // ready, and an uncached read's in any cycle its requester is not answered from the
+  // pipe. fill beats leave the banks alone while a line waits in the read data
+  assign uc_response_go = read_pop_valid && beat_uncached &&
+      !(resp_valid_q && (resp_port_q == uc_read_port));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -825,34 +826,37 @@ module dgf_l2
   mem_kind_e [L2Ports-1:0] out_kind;
   logic [L2Ports-1:0][L2_REQ_ID_W-1:0] out_id;
   logic [L2Ports-1:0] out_error;
-  logic [LINE_BYTES*8-1:0] out_data;
+  logic [L2Ports-1:0][LINE_BYTES*8-1:0] out_data;
 
   always_comb begin
     out_valid = '0;
     out_kind = '{default: MEM_READ_IO};
     out_id = '{default: uc_read_id};
     out_error = '{default: beat_error};
+    if (uc_response_go) begin
+      out_valid[uc_read_port] = 1'b1;
+    end
     if (resp_valid_q) begin
       out_valid[resp_port_q] = 1'b1;
       out_kind[resp_port_q] = resp_kind_q;
       out_id[resp_port_q] = resp_id_q;
       out_error[resp_port_q] = resp_error_q;
-    end else if (uc_response_go) begin
-      out_valid[uc_read_port] = 1'b1;
     end
-    out_data = resp_valid_q ? bank_rdata : {BEATS_PER_LINE{beat_data}};
+    // the i-cache makes no uncached reads, so only the d-cache's data can come from a beat
+    out_data[0] = bank_rdata;
+    out_data[1] = (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{beat_data}};
   end
 
   assign icache.resp_valid = out_valid[0];
   assign icache.resp_kind = out_kind[0];
   assign icache.resp_id = out_id[0];
   assign icache.resp_error = out_error[0];
-  assign icache.resp_data = out_data;
+  assign icache.resp_data = out_data[0];
   assign dcache.resp_valid = out_valid[1];
   assign dcache.resp_kind = out_kind[1];
   assign dcache.resp_id = out_id[1];
   assign dcache.resp_error = out_error[1];
-  assign dcache.resp_data = out_data;
+  assign dcache.resp_data = out_data[1];
 
   // axi writes and their responses
   dgf_l2_writer writer (
