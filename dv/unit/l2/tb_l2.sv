@@ -49,6 +49,21 @@ module tb_l2 #(
   bit debug;
   int unsigned walk_cycles;
 
+  // bandwidth runs: back-to-back misses from both ports at a fixed memory latency, first reads
+  // alone, then reads mixed with write-backs
+  bit bandwidth_mode;
+  int unsigned memory_latency = 40;
+  real read_bound = 0.0;
+  real mixed_bound = 0.0;
+  bit mixed_phase;
+  longint unsigned next_fresh_line = 0;
+  longint unsigned axi_read_bytes = 0;
+  longint unsigned axi_write_bytes = 0;
+  longint unsigned phase_read_bytes[2];
+  longint unsigned phase_write_bytes[2];
+  int unsigned reads_peak[2];
+  int both_answered = 0;
+
   task automatic fail(string text);
     errors++;
     $error("tb_l2: cycle %0d: %s", cycle, text);
@@ -191,6 +206,7 @@ module tb_l2 #(
       end
     end
     read_transfer = axi.rvalid && axi.rready;
+    if (read_transfer) axi_read_bytes += AXI_DATA_W / 8;
 
     // write responses, in order
     axi.bvalid = 1'b0;
@@ -237,7 +253,7 @@ module tb_l2 #(
       read.beats = int'(axi.arlen) + 1;
       read.sent = 0;
       read.error_beat = -1;
-      read.due = cycle + 4 + ($urandom % 30);
+      read.due = bandwidth_mode ? cycle + memory_latency : cycle + 4 + ($urandom % 30);
       if (axi.arid == AXI_UNCACHED_ID) begin
         if (axi.arlen != 0) fail("uncached read with more than one beat");
         if (debug) $display("%0d: ar uncached %h", cycle, axi.araddr);
@@ -282,6 +298,7 @@ module tb_l2 #(
     end
     axi.wready = !chance(backpressure_permille);
     if (axi.wvalid && axi.wready) begin
+      axi_write_bytes += AXI_DATA_W / 8;
       collect_data[collect_beats*128+:128]  = axi.wdata;
       collect_strobes[collect_beats*16+:16] = axi.wstrb;
       collect_beats++;
@@ -320,7 +337,8 @@ module tb_l2 #(
           writeback_errors[line] = writeback_errors.exists(line) ? writeback_errors[line] + 1 : 1;
         end
       end
-      write.due = cycle + 2 + ($urandom % 20) + write_response_delay;
+      write.due = bandwidth_mode ? cycle + memory_latency :
+          cycle + 2 + ($urandom % 20) + write_response_delay;
       writes.push_back(write);
       write_addresses.delete(0);
       burst_data.delete(0);
@@ -600,6 +618,126 @@ module tb_l2 #(
   endtask
 
 
+  // a line that no earlier request touched, so every read misses
+  function automatic line_t fresh_line();
+    next_fresh_line++;
+    return line_t'((MainBase >> 6) + next_fresh_line);
+  endfunction
+
+  task automatic bandwidth_ports();
+    if (icache_taken) begin
+      icache_taken = 1'b0;
+      icache_out[icache.req_id[0]].busy = 1'b1;
+      icache_out[icache.req_id[0]].line = icache.req_addr[PADDR_W-1:6];
+      icache.req_valid = 1'b0;
+    end
+    if (dcache_taken) begin
+      dcache_taken = 1'b0;
+      dcache_out[dcache.req_id].busy = 1'b1;
+      dcache_out[dcache.req_id].kind = dcache.req_kind;
+      dcache_out[dcache.req_id].line = dcache.req_addr[PADDR_W-1:6];
+      dcache.req_valid = 1'b0;
+    end
+    if (icache.resp_valid) begin
+      responses++;
+      check_line("icache", icache_out[icache.resp_id[0]].line, icache.resp_data, icache.resp_error);
+      icache_out[icache.resp_id[0]].busy = 1'b0;
+    end
+    if (dcache.resp_valid) begin
+      responses++;
+      if (dcache.resp_kind == MEM_READ_LINE) begin
+        check_line("dcache", dcache_out[dcache.resp_id].line, dcache.resp_data, dcache.resp_error);
+      end
+      dcache_out[dcache.resp_id].busy = 1'b0;
+    end
+
+    // the i-cache keeps both misses open and the d-cache its ten, with a write-back of a
+    // fresh line in every other request of the mixed phase and far prefetches in between
+    if (!icache.req_valid && !in_reset) begin
+      for (int i = 0; i < 2; i++) begin
+        if (!icache_out[i].busy && !icache.req_valid) begin
+          icache.req_valid = 1'b1;
+          icache.req_kind = MEM_READ_LINE;
+          icache.req_id = 4'(i);
+          icache.req_addr = {fresh_line(), 6'd0};
+          icache.req_size = SIZE_D;
+        end
+      end
+    end
+    if (!dcache.req_valid && !in_reset) begin
+      if (mixed_phase && !dcache_out[10].busy && (next_fresh_line % 2 == 0)) begin
+        dcache.req_valid = 1'b1;
+        dcache.req_kind = MEM_WRITE_LINE;
+        dcache.req_id = 4'd10;
+        dcache.req_addr = {fresh_line(), 6'd0};
+        for (int w = 0; w < 16; w++) dcache.req_data[w*32+:32] = $urandom;
+        dcache.req_mask = '1;
+        dcache.req_size = SIZE_D;
+      end else begin
+        for (int i = 0; i < 10; i++) begin
+          if (!dcache_out[i].busy && !dcache.req_valid) begin
+            dcache.req_valid = 1'b1;
+            dcache.req_kind = MEM_READ_LINE;
+            dcache.req_id = 4'(i);
+            dcache.req_addr = {fresh_line(), 6'd0};
+            dcache.req_size = SIZE_D;
+          end
+        end
+        // with every miss register of the d-cache busy, a far prefetch as its prefetcher sends
+        if (!dcache.req_valid && !dcache_out[13].busy) begin
+          dcache.req_valid = 1'b1;
+          dcache.req_kind = MEM_PREFETCH;
+          dcache.req_id = 4'd13;
+          dcache.req_addr = {fresh_line(), 6'd0};
+          dcache.req_size = SIZE_D;
+        end
+      end
+    end
+    if (icache.req_valid && icache.req_ready) icache_taken = 1'b1;
+    if (dcache.req_valid && dcache.req_ready) begin
+      dcache_taken = 1'b1;
+      if (dcache.req_kind == MEM_WRITE_LINE) begin
+        expected[dcache.req_addr[PADDR_W-1:6]] = dcache.req_data;
+        unknown.delete(dcache.req_addr[PADDR_W-1:6]);
+      end
+    end
+  endtask
+
+  // each phase is measured over its last BandwidthWindow cycles
+  localparam int BandwidthWindow = 5000;
+  localparam int MixedStart = 9000;
+
+  task automatic bandwidth_sample();
+    int phase = mixed_phase ? 1 : 0;
+    int open_reads = 0;
+    foreach (reads[i]) if (reads[i].id != AXI_UNCACHED_ID) open_reads++;
+    if (open_reads > int'(reads_peak[phase])) reads_peak[phase] = open_reads;
+    if (cycle == MixedStart - BandwidthWindow || cycle == Cycles - BandwidthWindow) begin
+      phase_read_bytes[phase]  = axi_read_bytes;
+      phase_write_bytes[phase] = axi_write_bytes;
+    end
+    if (cycle == MixedStart || cycle == Cycles) begin
+      real reads_rate = real'(axi_read_bytes - phase_read_bytes[phase]) / BandwidthWindow;
+      real writes_rate = real'(axi_write_bytes - phase_write_bytes[phase]) / BandwidthWindow;
+      $display(
+          "tb_l2: bandwidth %s at %0d cycles of memory latency: axi reads %0.2f, writes %0.2f bytes a cycle, up to %0d line fills open",
+          mixed_phase ? "with write-backs" : "reads only", memory_latency, reads_rate, writes_rate,
+          reads_peak[phase]);
+      if (!mixed_phase && reads_rate < read_bound) begin
+        fail($sformatf(
+             "axi reads %0.2f bytes a cycle, below the bound %0.2f", reads_rate, read_bound));
+      end
+      if (mixed_phase && reads_rate + writes_rate < mixed_bound) begin
+        fail($sformatf(
+             "axi reads and writes %0.2f bytes a cycle, below the bound %0.2f",
+             reads_rate + writes_rate,
+             mixed_bound
+             ));
+      end
+      mixed_phase = 1'b1;
+    end
+  endtask
+
   // directed cases before the random traffic; they drive the ports just after the falling
   // edge, once the models have run
   int directed_cases = 0;
@@ -756,11 +894,21 @@ module tb_l2 #(
   initial begin
     @(posedge rst_n);
     step();
-    run_directed();
+    if (bandwidth_mode) directed = 1'b0;
+    else run_directed();
   end
 
   initial begin
     debug = $test$plusargs("debug");
+    bandwidth_mode = $test$plusargs("bandwidth");
+    void'($value$plusargs("mem_latency=%d", memory_latency));
+    void'($value$plusargs("read_bound=%f", read_bound));
+    void'($value$plusargs("mixed_bound=%f", mixed_bound));
+    if (bandwidth_mode) begin
+      read_error_permille   = 0;
+      write_error_permille  = 0;
+      backpressure_permille = 0;
+    end
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     icache.req_valid = 1'b0;
@@ -793,11 +941,15 @@ module tb_l2 #(
     end else begin
       axi_slave();
       check_buserr();
-      if (!directed) begin
+      if (icache.resp_valid && dcache.resp_valid) both_answered++;
+      if (bandwidth_mode && !directed) begin
+        bandwidth_ports();
+        bandwidth_sample();
+      end else if (!directed) begin
         icache_port();
         dcache_port();
       end
-      if (cycle == Cycles / 2 && !directed) begin
+      if (cycle == Cycles / 2 && !directed && !bandwidth_mode) begin
         $display("tb_l2: reset in mid-traffic at cycle %0d", cycle);
         start_reset(2);
       end
@@ -815,6 +967,10 @@ module tb_l2 #(
       if (responses < 1000) fail($sformatf("only %0d responses", responses));
       $display("tb_l2: %0d responses, %0d error responses, %0d bus errors", responses,
                error_responses, buserr_seen);
+      $display("tb_l2: %0d cycles answered both requesters", both_answered);
+      if (!bandwidth_mode && both_answered == 0) begin
+        fail("no cycle answered both requesters, so an uncached read never met an i-cache fill");
+      end
       if (dut.l2_checker.failures != 0) begin
         fail($sformatf("%0d checker assertions failed", dut.l2_checker.failures));
       end
