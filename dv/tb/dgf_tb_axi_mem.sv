@@ -525,6 +525,8 @@ module dgf_tb_axi_mem
   always @(posedge clk) begin
     reads_open = reads.size() + int'(read_busy);
     writes_open = write_requests.size() + writes.size() + int'(b_valid_q);
+    if (reads_open > reads_open_peak) reads_open_peak = reads_open;
+    if (writes_open > writes_open_peak) writes_open_peak = writes_open;
     busy <= reads.size() != 0 || read_busy || write_requests.size() != 0 ||
            write_bursts.size() != 0 || writes.size() != 0 || b_valid_q || write_collect.beats != 0;
   end

@@ -167,6 +167,8 @@ package dgf_tb_pkg;
   longint unsigned bytes_read = 0;
   int unsigned reads_open = 0;
   int unsigned writes_open = 0;
+  int unsigned reads_open_peak = 0;
+  int unsigned writes_open_peak = 0;
   longint unsigned bytes_written = 0;
 
   function automatic void fail(string reason);

@@ -255,6 +255,8 @@ module tb;
     $display("bandwidth bytes=%0d average=%0.2f peak=%0.2f bytes/cycle over %0d-cycle windows",
              bytes_moved, real'(bytes_moved) / cycles, real'(bytes_peak) / real'(bandwidth_window),
              bandwidth_window);
+    $display("tb: at most %0d reads and %0d writes outstanding on the bus", reads_open_peak,
+             writes_open_peak);
     $display("%s %s cycles=%0d instret=%0d%s", verdict, program_name, elapsed(), instret,
              verdict == "PASS" ? "" : {" ", fail_reason});
   endfunction
