@@ -33,12 +33,17 @@ COV_DIRECTED := dr12_store_load_mix subword dr2_port_pressure branches misaligne
   timer_irq rvc_mix access_fault ecall amo_sc_forward_irq amo_sc_forward \
   paging sfence_split noncanonical fusion io_fetch misaligned_perm misaligned_io ext_irq \
   wfi_wake lrsc_irq amo_sc_irq_sweep hpm_events dr8_store_fill_error dr4_drain_sweep \
+  mem_write_errors \
   rand_1 rand_2 rand_3 rand_4 randfp_1 randfp_2 randfp_3 randfp_4
 
-# bus stress and a reset while reads are open
+# bus stress, a reset while reads are open, a reset while reads and writes are open, and memory
+# latency long enough for the prefetcher to keep ten or more line fills open
 COV_ARGS_backpressure := +backpressure=30 +mem_reorder=1
 COV_ARGS_reset := +reset_mid=3000 +reset_mid_cycles=20
-COV_VARIANTS := sieve.backpressure dr12_store_load_mix.backpressure chase.reset
+COV_ARGS_resetwrites := +reset_mid=2000 +reset_mid_cycles=20 +reset_mid_writes=1
+COV_ARGS_latency := +mem_latency=40
+COV_VARIANTS := sieve.backpressure dr12_store_load_mix.backpressure chase.reset \
+  mem_axi_wb_refill.resetwrites stream.latency
 
 COV_RUNS ?= $(COV_KERNELS) $(COV_VARIANTS) $(COV_DIRECTED)
 
