@@ -204,8 +204,11 @@ walked (predictor tables, cache data) may hold anything, which affects only
 timing.
 
 A reset asserted in the middle of traffic abandons every outstanding
-transfer. The slave is reset in the same cycle and must not complete them
-afterwards.
+transfer. Because ``rst_n`` also resets the interconnect and the slave, no
+read data or write response of a transfer issued before the reset arrives
+after it. The core keeps no record of such transfers, so a slave that
+completed one afterwards would break the protocol, and the core's behaviour
+would then be undefined.
 
 A ``reset_vector`` outside main memory is a configuration error. The first
 fetch then takes an instruction access fault without any AXI request, and

@@ -7,10 +7,10 @@ queue), the 32 KiB D-cache with 10 MSHRs and a write-back buffer, and the
 stronger order than RVWMO requires. Loads may run ahead of older stores
 and of each other, but every load returns what a program-order execution
 would return, and I/O accesses reach AXI in program order. This chapter
-gives the rules the RTL must keep, then the two Murphi models that checked
-them before the RTL was written, what those models decided and found, and
-the tests that follow from their counterexamples. What is seen at the
-ports is specified in the interface chapter.
+gives the rules the RTL must keep and the prefetcher, then the two Murphi
+models that checked them before the RTL was written, what those models
+decided and found, and the tests that follow from their counterexamples.
+What is seen at the ports is specified in the interface chapter.
 
 Ordering rules
 --------------
@@ -79,6 +79,147 @@ D-cache, L2 and AXI
   MSHR. The store-queue head then moves on.
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A
   failed uncached write is dropped and recorded with kind 2.
+
+Prefetcher
+----------
+
+One prefetcher in the D-cache trains both cache levels. It watches the
+D-cache lookups of loads and of the store drain, and learns from two kinds
+of event: a demand miss that allocates an MSHR (or a load miss that joins
+an MSHR held by a prefetch), and the first demand hit to a line that a
+prefetch installed. From each event it may issue one near prefetch, which
+fills the D-cache, and one far prefetch, which fills the L2 alone from
+further ahead.
+
+Every prefetch stays in the 4 KiB page of the access that trained it.
+Because that access was cacheable and main-memory ranges are multiples of
+4 KiB, a prefetch never reaches an I/O region. Prefetches carry physical
+addresses, so they are never translated and never fault. A prefetch that
+cannot be served at once is dropped, and demand requests never wait for
+one.
+
+Tables
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 30 38
+
+   * - Table
+     - Entries
+     - Selected by
+     - Contents
+   * - Stride table
+     - 8
+     - load pc bits 4:2, tagged with pc bits 9:5 and page number bits 5:0
+     - last line in the page, stride in lines (-64 to 63), confidence
+       (0 to 3)
+   * - Stream table
+     - 4
+     - page number bits 9:0, replaced round robin
+     - last line in the page, direction, confidence (0 to 3)
+   * - Prefetched lines
+     - 8
+     - set and way, replaced round robin
+     - lines installed by a near prefetch and not yet used
+
+The load's pc reaches the D-cache as bits 9:2 with the load in AG
+(``load_pc_hash``). A load that replays from the load queue carries zero in
+its place. Stores have no pc and train the stream table only. The page tags
+are short, so two pages can share an entry. This costs only accuracy,
+because targets are always formed in the page of the current access.
+
+Training
+~~~~~~~~
+
+Each event is compared with the entry of its pc and with the stream entry
+of its page, and both are updated in the cycle after the lookup. The line
+index is the line's position in its page (0 to 63), and the delta is the
+new index less the entry's last index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Update
+   * - Stride entry of another pc or page
+     - Replaced, with stride 0 and confidence 0.
+   * - Delta 0, in either table
+     - Confidence, stride and direction are kept.
+   * - Delta equal to the stride
+     - Confidence rises by one, up to 3.
+   * - Any other delta
+     - The delta becomes the stride, with confidence 0.
+   * - No stream entry for the page
+     - One is allocated with confidence 0.
+   * - Stream delta of +1 or -1
+     - Confidence rises by one when the direction matches, or at
+       confidence 0, which also sets the direction. Otherwise it
+       returns to 0.
+
+A load whose stride entry has confidence 1 or more steps by its stride.
+Otherwise an event whose stream entry has confidence 1 or more steps by one
+line in the stream's direction. Without either, nothing is issued. The near
+target is 4 steps ahead of the event's line and the far target 12 steps
+ahead. A target outside the page is dropped.
+
+Near prefetches
+~~~~~~~~~~~~~~~
+
+The near target waits in one register, and a newer target replaces it. It
+reads the D-cache tags in a cycle in which no load, drain, atomic, walker
+access, eviction or fill needs the port. After 4 cycles of waiting it takes
+the port from a load, which is nacked and replays. In the next cycle it is
+dropped if the line is present, if an MSHR already holds it, if 4 MSHRs
+already hold near prefetches, or if no MSHR or victim way is free.
+Otherwise it allocates an MSHR exactly as a demand miss does, and the
+installed line enters the prefetched-line list. A later install into the
+same way, or a demand hit, removes it from the list.
+
+A demand miss that joins a near prefetch's MSHR takes the MSHR over, so the
+line is not marked as prefetched when it arrives. A failed prefetch fill
+installs nothing, and a demand load that joined it takes the access fault
+as for any failed fill.
+
+Far prefetches
+~~~~~~~~~~~~~~
+
+The far target also waits in one register. It is sent on the D-cache's
+request port to the L2 when no write-back, miss, uncached store or uncached
+load is waiting, as a request of kind ``MEM_PREFETCH`` with ID 13. The L2
+always accepts it and answers at once with a response of the same kind and
+no data. It allocates an L2 MSHR and fills the L2 alone only when the line
+misses, no L2 MSHR or write-back holds the line, and at least 4 of the 16
+L2 MSHRs are free. In every other case it is dropped. A failed far fill
+installs nothing and reports nothing.
+
+Throttle
+~~~~~~~~
+
+The prefetcher measures its own accuracy over epochs of 32 near prefetches
+that allocated an MSHR. A prefetch counts as useful when a demand access
+first hits its line, or when a demand load miss joins its MSHR. At the end
+of an epoch the level rises by one if 16 or more were useful, and falls by
+one if fewer than 8 were.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Level
+     - Prefetches issued
+   * - 2
+     - Near and far. This is the level after reset.
+   * - 1
+     - Near only.
+   * - 0
+     - Near only, for one in 8 events that have a step, so that accuracy
+       is still measured.
+
+Events 21 to 24 of the performance counters count near prefetches that
+allocated an MSHR, far prefetches sent to the L2, first demand hits to
+prefetched lines, and demand misses that joined a prefetch's MSHR.
 
 Protocol models
 ---------------
