@@ -196,31 +196,47 @@ module dgf_dcache_prefetch
     end
   end
 
-  // targets stay inside the training access's page, which also keeps them out of i/o
+  // the step is registered with the event's line, and the targets are formed a cycle later
   line_delta_t step;
-  target_t step_wide;
-  target_t near_target;
-  target_t far_target;
   logic step_valid;
-  logic near_in_page;
-  logic far_in_page;
+  logic step_valid_q;
+  line_delta_t step_q;
+  logic [PageWidth-1:0] step_page_q;
+  line_index_t step_index_q;
 
-  always_comb begin
-    step_valid = 1'b1;
-    step = stream_new.down ? -line_delta_t'(1) : line_delta_t'(1);
-    if (stride_ready) begin
-      step = stride_new.stride;
-    end else if (!stream_ready) begin
-      step_valid = 1'b0;
+  assign step_valid = train_valid_q && (stride_ready || stream_ready);
+  assign step = stride_ready ? stride_old.stride :
+      (stream_new.down ? -line_delta_t'(1) : line_delta_t'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= step_valid;
     end
   end
 
-  assign step_wide = target_t'(step);
-  assign near_target = target_t'({1'b0, train_index_q}) + (step_wide <<< PfNearShift);
-  assign far_target = target_t'({1'b0, train_index_q}) + (step_wide <<< PfFarShift) +
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      step_q <= step;
+      step_page_q <= train_page_q;
+      step_index_q <= train_index_q;
+    end
+  end
+
+  // targets stay inside the training access's page, which also keeps them out of i/o
+  target_t step_wide;
+  target_t near_target;
+  target_t far_target;
+  logic near_in_page;
+  logic far_in_page;
+
+  assign step_wide = target_t'(step_q);
+  assign near_target = target_t'({1'b0, step_index_q}) + (step_wide <<< PfNearShift);
+  assign far_target = target_t'({1'b0, step_index_q}) + (step_wide <<< PfFarShift) +
       (step_wide <<< PfNearShift);
-  assign near_in_page = (near_target >= 0) && (near_target < target_t'(1 << LineIndexWidth));
-  assign far_in_page = (far_target >= 0) && (far_target < target_t'(1 << LineIndexWidth));
+  assign near_in_page = (near_target[TargetWidth-1:LineIndexWidth] == '0);
+  assign far_in_page = (far_target[TargetWidth-1:LineIndexWidth] == '0);
 
   // throttle: the share of near prefetches that demand loads used in the last epoch sets the level
   logic [1:0] level;
@@ -232,9 +248,8 @@ module dgf_dcache_prefetch
   logic issue_far;
 
   assign useful = first_hit || late_merge;
-  assign issue_near = train_valid_q && step_valid && near_in_page &&
-      ((level != 2'd0) || (sample_count == '0));
-  assign issue_far = train_valid_q && step_valid && far_in_page && (level == 2'd2);
+  assign issue_near = step_valid_q && near_in_page && ((level != 2'd0) || (sample_count == '0));
+  assign issue_far = step_valid_q && far_in_page && (level == 2'd2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -243,7 +258,7 @@ module dgf_dcache_prefetch
       useful_count <= '0;
       sample_count <= '0;
     end else begin
-      if (train_valid_q && step_valid) sample_count <= sample_count + 1'b1;
+      if (step_valid_q) sample_count <= sample_count + 1'b1;
       if (near_allocated && (issued_count == '1)) begin
         issued_count <= '0;
         useful_count <= '0;
@@ -279,8 +294,8 @@ module dgf_dcache_prefetch
   end
 
   always_ff @(posedge clk) begin
-    if (issue_near) near_line <= {train_page_q, near_target[LineIndexWidth-1:0]};
-    if (issue_far) far_line <= {train_page_q, far_target[LineIndexWidth-1:0]};
+    if (issue_near) near_line <= {step_page_q, near_target[LineIndexWidth-1:0]};
+    if (issue_far) far_line <= {step_page_q, far_target[LineIndexWidth-1:0]};
   end
 
   // lines installed by a prefetch and not yet used by a load, named by set and way
