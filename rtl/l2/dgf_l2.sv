@@ -117,6 +117,8 @@ module dgf_l2
   logic [L2_MSHRS-1:0][L2_REQ_ID_W-1:0] mshr_req_id;
   logic [L2_MSHRS-1:0] mshr_prefetch;
   logic [L2_MSHRS-1:0] mshr_state_busy;
+  logic prefetch_room_q;
+  logic may_allocate;
   logic [L2_MSHRS-1:0] mshr_error;
   logic [L2_MSHRS-1:0][BeatWidth-1:0] mshr_beat;
 
@@ -293,10 +295,13 @@ module dgf_l2
   end
 
   always_ff @(posedge clk) begin
+    // no miss register is freed or taken between the start and the lookup
     if (start_port) begin
+      may_allocate <= mshr_free_any && (prefetch_room_q || (port_kind[pick_port] != MEM_PREFETCH));
       mshr_match <= mshr_match_next;
       slot_match <= slot_match_next;
       victim_ok <= !(&reserved_next);
+      reserved_lookup <= reserved_next;
       pointer_way_q <= pointer_way;
     end
   end
@@ -310,15 +315,9 @@ module dgf_l2
   assign hit = |hit_vector;
 
   // an invalid way that no fill has promised goes first, so lines are not evicted from a set
-  // with room; otherwise the round-robin way. the promised ways are found again from the
-  // lookup's own set, which keeps them off the start path
+  // with room; otherwise the round-robin way. the promised ways are those found at the start,
+  // which keeps the miss register search off the lookup path
   always_comb begin
-    reserved_lookup = '0;
-    for (int m = 0; m < L2_MSHRS; m++) begin
-      if ((mshr_state[m] != L2_MSHR_FREE) && (set_of(mshr_line[m]) == op_set)) begin
-        reserved_lookup[mshr_way[m]] = 1'b1;
-      end
-    end
     victim_way = pointer_way_q;
     for (int w = L2Ways - 1; w >= 0; w--) begin
       empty_ways[w] = !reserved_lookup[w] && !tag_rdata[w].valid;
@@ -351,7 +350,6 @@ module dgf_l2
   logic io_read;
   logic io_write;
   logic prefetch_drop;
-  logic prefetch_room_q;
   logic evict;
   logic respond;
   logic respond_banks;
@@ -378,8 +376,7 @@ module dgf_l2
           if (hit) begin
             accept   = 1'b1;
             read_hit = 1'b1;
-          end else if (mshr_free_any && victim_ok && (!victim_dirty || wb_room) &&
-                       (prefetch_room_q || (op_req_kind != MEM_PREFETCH))) begin
+          end else if (may_allocate && victim_ok && (!victim_dirty || wb_room)) begin
             accept = 1'b1;
             read_miss = 1'b1;
           end else if (op_req_kind == MEM_PREFETCH) begin
