@@ -37,6 +37,14 @@ Test suites
        recovery.
    * - Random programs
      - ``dv/scripts/randgen.py`` with seeds 1 to 8, integer and with FP.
+   * - Reset runs
+     - Directed programs run again from the start after a reset that is
+       asserted while the memory model holds both reads and writes, as the
+       tests ``core_reset_<name>`` (``TB_RESET_PROGRAMS`` in
+       ``dv/tb/tb.mk``).
+   * - Measurement programs (``dv/tests/cases/measure/``)
+     - A read stream and a copy over buffers larger than the L2, run only by
+       ``make measure``.
    * - Bound checkers (``dv/checkers/``)
      - Concurrent assertions on every unit's handshakes and invariants,
        bound into every unit and top-level test.
