@@ -221,6 +221,42 @@ Events 21 to 24 of the performance counters count near prefetches that
 allocated an MSHR, far prefetches sent to the L2, first demand hits to
 prefetched lines, and demand misses that joined a prefetch's MSHR.
 
+L2 bandwidth
+------------
+
+The L2's own testbench measures the AXI data channels with 40 cycles of
+memory latency, no back-pressure and no errors (test ``l2_bandwidth``).
+The I-cache port keeps both of its misses open and the D-cache port all ten
+of its MSHRs, every request to a line never seen before, with far
+prefetches whenever every D-cache MSHR is busy. In the mixed phase every
+other D-cache request is a write-back of a new line, which later leaves the
+L2 dirty. Each phase is measured over its last 5,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Phase
+     - AXI reads (bytes a cycle)
+     - AXI writes (bytes a cycle)
+     - Line fills open, most
+     - Bound checked (bytes a cycle)
+   * - Reads only
+     - 11.66
+     - 0
+     - 14
+     - 11.0 of reads
+   * - Reads and write-backs
+     - 5.81
+     - 5.18
+     - 8
+     - 10.5 of reads and writes
+
+The L2 pipe takes two cycles for each lookup, and each line miss takes two
+lookups (the request and the fill), so the pipe allows at most one line
+every four cycles, which is 16 bytes a cycle only with no idle cycle. Where
+the remaining cycles go has not been traced.
+
 Protocol models
 ---------------
 
