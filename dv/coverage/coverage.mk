@@ -37,13 +37,13 @@ COV_DIRECTED := dr12_store_load_mix subword dr2_port_pressure branches misaligne
   rand_1 rand_2 rand_3 rand_4 randfp_1 randfp_2 randfp_3 randfp_4
 
 # bus stress, a reset while reads are open, a reset while reads and writes are open, and memory
-# latency long enough for the prefetcher to keep ten or more line fills open
+# latency long enough, over a buffer larger than the L2, for ten or more line fills to stay open
 COV_ARGS_backpressure := +backpressure=30 +mem_reorder=1
 COV_ARGS_reset := +reset_mid=3000 +reset_mid_cycles=20
 COV_ARGS_resetwrites := +reset_mid=2000 +reset_mid_cycles=20 +reset_mid_writes=1
 COV_ARGS_latency := +mem_latency=40
 COV_VARIANTS := sieve.backpressure dr12_store_load_mix.backpressure chase.reset \
-  mem_axi_wb_refill.resetwrites stream.latency
+  mem_axi_wb_refill.resetwrites stream_large.latency
 
 COV_RUNS ?= $(COV_KERNELS) $(COV_VARIANTS) $(COV_DIRECTED)
 
