@@ -116,6 +116,9 @@ module dgf_l2
   logic [L2_MSHRS-1:0] mshr_port;
   logic [L2_MSHRS-1:0][L2_REQ_ID_W-1:0] mshr_req_id;
   logic [L2_MSHRS-1:0] mshr_prefetch;
+  logic [L2_MSHRS-1:0] mshr_state_busy;
+  logic prefetch_room_q;
+  logic may_allocate;
   logic [L2_MSHRS-1:0] mshr_error;
   logic [L2_MSHRS-1:0][BeatWidth-1:0] mshr_beat;
 
@@ -243,6 +246,7 @@ module dgf_l2
     mshr_free_any = 1'b0;
     mshr_free_id  = '0;
     for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      mshr_state_busy[m] = (mshr_state[m] != L2_MSHR_FREE);
       if (mshr_state[m] == L2_MSHR_FREE) begin
         mshr_free_any = 1'b1;
         mshr_free_id  = l2_mshr_id_t'(m);
@@ -291,10 +295,13 @@ module dgf_l2
   end
 
   always_ff @(posedge clk) begin
+    // no miss register is freed or taken between the start and the lookup
     if (start_port) begin
+      may_allocate <= mshr_free_any && (prefetch_room_q || (port_kind[pick_port] != MEM_PREFETCH));
       mshr_match <= mshr_match_next;
       slot_match <= slot_match_next;
       victim_ok <= !(&reserved_next);
+      reserved_lookup <= reserved_next;
       pointer_way_q <= pointer_way;
     end
   end
@@ -308,15 +315,9 @@ module dgf_l2
   assign hit = |hit_vector;
 
   // an invalid way that no fill has promised goes first, so lines are not evicted from a set
-  // with room; otherwise the round-robin way. the promised ways are found again from the
-  // lookup's own set, which keeps them off the start path
+  // with room; otherwise the round-robin way. the promised ways are those found at the start,
+  // which keeps the miss register search off the lookup path
   always_comb begin
-    reserved_lookup = '0;
-    for (int m = 0; m < L2_MSHRS; m++) begin
-      if ((mshr_state[m] != L2_MSHR_FREE) && (set_of(mshr_line[m]) == op_set)) begin
-        reserved_lookup[mshr_way[m]] = 1'b1;
-      end
-    end
     victim_way = pointer_way_q;
     for (int w = L2Ways - 1; w >= 0; w--) begin
       empty_ways[w] = !reserved_lookup[w] && !tag_rdata[w].valid;
@@ -348,6 +349,7 @@ module dgf_l2
   logic write_miss;
   logic io_read;
   logic io_write;
+  logic prefetch_drop;
   logic evict;
   logic respond;
   logic respond_banks;
@@ -366,6 +368,7 @@ module dgf_l2
     write_miss = 1'b0;
     io_read = 1'b0;
     io_write = 1'b0;
+    prefetch_drop = 1'b0;
     if (lookup && (op_kind == OP_PORT)) begin
       case (op_req_kind)
         MEM_READ_LINE, MEM_PREFETCH:
@@ -373,10 +376,16 @@ module dgf_l2
           if (hit) begin
             accept   = 1'b1;
             read_hit = 1'b1;
-          end else if (mshr_free_any && victim_ok && (!victim_dirty || wb_room)) begin
+          end else if (may_allocate && victim_ok && (!victim_dirty || wb_room)) begin
             accept = 1'b1;
             read_miss = 1'b1;
+          end else if (op_req_kind == MEM_PREFETCH) begin
+            accept = 1'b1;
+            prefetch_drop = 1'b1;
           end
+        end else if (op_req_kind == MEM_PREFETCH) begin
+          accept = 1'b1;
+          prefetch_drop = 1'b1;
         end
         // only the d-cache port writes
         MEM_WRITE_LINE:
@@ -424,7 +433,7 @@ module dgf_l2
       respond = (op_req_kind == MEM_PREFETCH);
     end else if (((write_hit || write_miss) && accept) || (pipe_state == PIPE_WRITE)) begin
       respond = 1'b1;
-    end else if (io_write) begin
+    end else if (io_write || prefetch_drop) begin
       respond = 1'b1;
     end
   end
@@ -668,6 +677,15 @@ module dgf_l2
 
   assign events.l2_miss = l2_miss_q;
 
+  // a prefetch never takes the last few miss registers, which stay for demand
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefetch_room_q <= 1'b0;
+    end else begin
+      prefetch_room_q <= ($countones(mshr_state_busy) <= L2_MSHRS - L2PrefetchReserve);
+    end
+  end
+
   // read address channel
   logic [L2_MSHRS-1:0] send_vector;
   logic [AXI_ID_W-1:0] ar_id_q;
@@ -758,9 +776,10 @@ module dgf_l2
   end
 
   // responses: the pipe's own go out two cycles after the lookup, after the request's
-  // ready, and an uncached read's in a free cycle. fill beats leave the banks alone
-  // while a line waits in the read data
-  assign uc_response_go = read_pop_valid && beat_uncached && !resp_valid_q;
+  // ready, and an uncached read's in any cycle its requester is not answered from the
+  // pipe. fill beats leave the banks alone while a line waits in the read data
+  assign uc_response_go = read_pop_valid && beat_uncached &&
+      !(resp_valid_q && (resp_port_q == uc_read_port));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -804,34 +823,37 @@ module dgf_l2
   mem_kind_e [L2Ports-1:0] out_kind;
   logic [L2Ports-1:0][L2_REQ_ID_W-1:0] out_id;
   logic [L2Ports-1:0] out_error;
-  logic [LINE_BYTES*8-1:0] out_data;
+  logic [L2Ports-1:0][LINE_BYTES*8-1:0] out_data;
 
   always_comb begin
     out_valid = '0;
     out_kind = '{default: MEM_READ_IO};
     out_id = '{default: uc_read_id};
     out_error = '{default: beat_error};
+    if (uc_response_go) begin
+      out_valid[uc_read_port] = 1'b1;
+    end
     if (resp_valid_q) begin
       out_valid[resp_port_q] = 1'b1;
       out_kind[resp_port_q] = resp_kind_q;
       out_id[resp_port_q] = resp_id_q;
       out_error[resp_port_q] = resp_error_q;
-    end else if (uc_response_go) begin
-      out_valid[uc_read_port] = 1'b1;
     end
-    out_data = resp_valid_q ? bank_rdata : {BEATS_PER_LINE{beat_data}};
+    // the i-cache makes no uncached reads, so only the d-cache's data can come from a beat
+    out_data[0] = bank_rdata;
+    out_data[1] = (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{beat_data}};
   end
 
   assign icache.resp_valid = out_valid[0];
   assign icache.resp_kind = out_kind[0];
   assign icache.resp_id = out_id[0];
   assign icache.resp_error = out_error[0];
-  assign icache.resp_data = out_data;
+  assign icache.resp_data = out_data[0];
   assign dcache.resp_valid = out_valid[1];
   assign dcache.resp_kind = out_kind[1];
   assign dcache.resp_id = out_id[1];
   assign dcache.resp_error = out_error[1];
-  assign dcache.resp_data = out_data;
+  assign dcache.resp_data = out_data[1];
 
   // axi writes and their responses
   dgf_l2_writer writer (
