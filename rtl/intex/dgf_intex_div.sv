@@ -275,7 +275,7 @@ module dgf_intex_div
       .carry_out(restored_carry)
   );
 
-  // fix: undo the normalization and the signs, and the cases the specification fixes
+  // fix: undo the normalization and the signs, and the cases the ISA fixes
   xlen_t magnitude;
   xlen_t negated;
   logic  negate;
