@@ -73,7 +73,9 @@ order across the group:
 An LFST entry is cleared when its store's address pass writes the store
 queue, when a mispredict kills its store, and on every flush. An entry
 therefore never names a store that has drained or been squashed, and a
-store-queue ID that is reused cannot be waited on.
+store-queue ID that is reused cannot be waited on. A killed entry is not
+pointed back at an older store of the same set, so a load refetched after
+the mispredict can pass that store and violate once more.
 
 In DC1 a load whose named store is still in the store queue with its
 address unknown goes to sleep. It wakes when that store's address pass
