@@ -621,6 +621,8 @@ module tb_dcache;
     if (reservation && chance(2)) begin
       lsu.clear_reservation = 1'b1;
       reservation = 1'b0;
+      // a clear that meets an sc already sent may reach the cache first, so the sc may fail
+      if (head.busy && !head.io && head.op == AMO_SC) head.sc_may_fail = 1'b1;
     end
   endtask
 
