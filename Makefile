@@ -256,5 +256,5 @@ mutants:
 	  else failed=$$((failed + 1)); echo "FAIL $${line:-mutant $$id: no result}"; fi; \
 	done; \
 	echo "$$killed killed, $$waived waived"; \
-	if [ $$waived -gt 2 ]; then echo "UNMET: $$waived survivors waived, the limit is two"; fi; \
+	if [ $$waived -gt 2 ]; then echo "FAIL $$waived survivors waived, the limit is two"; failed=$$((failed + 1)); fi; \
 	echo "$$killed passed, $$failed failed"; [ $$failed -eq 0 ]
