@@ -759,6 +759,7 @@ module tb_lsu;
     branch.mispredict = 0;
     flush.valid = 0;
     flush.replay = 0;
+    flush.pc = '0;
     commit.valid = '0;
     commit.load = '0;
     commit.store = '0;
@@ -896,7 +897,8 @@ module tb_lsu;
       if (head_op < disp && complete(head_op) && (op_exc[head_op] || op_replay[head_op])) begin
         flush_now = 1;
         if (!op_exc[head_op] && op_kind[head_op] == OP_LOAD) begin
-          flush.replay = 1;
+          flush.replay  = 1;
+          flush.pc.addr = VADDR_W'(op_pc[head_op]);
           n_order_flushes++;
         end
         if (op_exc[head_op]) begin
