@@ -91,14 +91,16 @@ int main(void) {
 
   /* loads and stores as S-mode with Sv39 */
   CSR_WRITE(mstatus, (CSR_READ(mstatus) & ~(uint64_t)MSTATUS_MPP) | ((uint64_t)PRV_S << 11));
-  CSR_WRITE(mstatus, CSR_READ(mstatus) | MSTATUS_MPRV);
 
+  /* dgf_mark loads fromhost, which these tables leave unmapped, so MPRV is
+     set inside the marks only */
   dgf_mark_t start = dgf_mark();
+  CSR_WRITE(mstatus, CSR_READ(mstatus) | MSTATUS_MPRV);
   uint64_t sum = sweep((volatile uint64_t *)(uintptr_t)WINDOW);
   DGF_KEEP(sum);
+  CSR_WRITE(mstatus, CSR_READ(mstatus) & ~(uint64_t)MSTATUS_MPRV);
   dgf_mark_t end = dgf_mark();
 
-  CSR_WRITE(mstatus, CSR_READ(mstatus) & ~(uint64_t)MSTATUS_MPRV);
   uint64_t itlb_misses = CSR_READ(mhpmcounter3);
   uint64_t dtlb_misses = CSR_READ(mhpmcounter4);
   uint64_t l2tlb_misses = CSR_READ(mhpmcounter5);
