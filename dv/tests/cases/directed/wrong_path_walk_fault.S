@@ -6,7 +6,9 @@
  * pass the load's address is the unmapped page and the branch jumps over it.
  * Nothing may trap, the walk counter must show the wrong-path walk, and the
  * fault must leave no TLB entry: once the page is mapped, with a sfence.vma
- * for another page only, a load from it returns the new page's data.
+ * for another page only, a load from it returns the new page's data. The
+ * last pass reads its branch condition from a page of its own, which the
+ * prefetcher cannot have brought in, since it never crosses a page.
  */
 #include "dgf_test.h"
 
@@ -33,11 +35,12 @@
  * run the passes in S-mode with the unmapped page as the last address; s4
  * returns the walks counted across them and s3 the sum of the loads
  */
-.macro WRONG_PATH number, bad_page, first_line
+.macro WRONG_PATH number, bad_page, first_line, cold_line
   CHECK \number
   li s1, PAGE(0)
   li s5, PAGE(\bad_page) - PAGE(0)
   la s2, cond_lines + (\first_line * 64)
+  la s6, \cold_line
   EXPECT_TRAP 1f
   ENTER_MODE PRV_S, 2f
 2:
@@ -48,11 +51,14 @@
   li s3, 0
   csrr s4, hpmcounter3
 3:
-  ld t1, 0(s2)
-  addi s2, s2, 64
   addi s0, s0, -1
   seqz t2, s0
   neg t2, t2
+  sub t4, s6, s2
+  and t4, t4, t2
+  add t4, s2, t4
+  ld t1, 0(t4)
+  addi s2, s2, 64
   and t2, t2, s5
   add a2, s1, t2
   bnez t1, 4f
@@ -131,8 +137,8 @@ main:
   csrw mcounteren, t0
   csrw mcountinhibit, zero
 
-  WRONG_PATH 1, 1, 1
-  WRONG_PATH 2, 2, (1 + PASSES)
+  WRONG_PATH 1, 1, 1, cold_line_1
+  WRONG_PATH 2, 2, (1 + PASSES), cold_line_2
   REMAPPED 3, 1
   REMAPPED 4, 2
 
@@ -144,16 +150,17 @@ main:
   .data
   .align 6
 cond_lines:
-  .dword 0
-  .zero 56
-  .rept 2
-  .rept PASSES - 1
+  .rept 2 * PASSES + 1
   .dword 0
   .zero 56
   .endr
+  .align 12
+cold_line_1:
   .dword 1
-  .zero 56
-  .endr
+  .zero 4088
+cold_line_2:
+  .dword 1
+  .zero 4088
 
   .bss
   .align 12
