@@ -57,6 +57,8 @@ fpcheck: $(MODEL_FP_TEST)
 # the model's own checks run with the test suite
 TESTS += refcheck fpcheck
 TEST_CMD_refcheck = $(MAKE) --no-print-directory refcheck
+# every program twice, in Spike and in the model, with the rest of the suite beside it
+TEST_TIMEOUT_refcheck := 1200
 TEST_CMD_fpcheck = $(MAKE) --no-print-directory fpcheck
 TEST_PASS_PATTERN_refcheck := ^[1-9][0-9]* passed, 0 failed
 TEST_PASS_PATTERN_fpcheck := ^[1-9][0-9]* passed, 0 failed

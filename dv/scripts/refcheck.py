@@ -43,6 +43,7 @@ import struct
 import subprocess
 import sys
 import tempfile
+from concurrent.futures import ThreadPoolExecutor
 
 ISA = "rv64imafdc_zicsr_zifencei_zicntr_zihpm_zba_zbb_svadu"
 MEMORY = "0x10000000:0x2000,0x80000000:0x10000000"
@@ -205,6 +206,7 @@ def main():
                         help="reset pc (default: ELF entry)")
     parser.add_argument("--max-insns", type=int, default=2000000)
     parser.add_argument("--timeout", type=int, default=120)
+    parser.add_argument("--jobs", type=int, default=4, help="ELF files checked at once")
     args = parser.parse_args()
 
     elfs = []
@@ -236,8 +238,9 @@ def main():
             handle.write(DTS % {"isa": ISA})
         subprocess.run([args.dtc, "-q", "-I", "dts", "-O", "dtb", "-o", dtb, dts],
                        check=True)
-        for elf in elfs:
-            problem = check(elf, args, spike, dtb)
+        with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            problems = list(pool.map(lambda elf: check(elf, args, spike, dtb), elfs))
+        for elf, problem in zip(elfs, problems):
             if problem:
                 failed += 1
                 print(f"FAIL {elf}: {problem}")
