@@ -196,15 +196,20 @@ Corner cases
      - Stores of 2, 4 and 8 bytes (also ``fsd``) cross from a writable page
        into a read-only or invalid one, and the other way. Each takes a
        store page fault with the instruction's pc, and no byte changes on
-       either page. A two-half version of this test is being added on
-       another branch.
+       either page. ``core_lsu_split_store_fault`` does the same in S-mode
+       under Sv39 and also checks ``stval``: the first byte of the second
+       page when only the second half faults, else the store's own address.
+       The split still runs at the ROB head, not in the pipes.
    * - An LR/SC reservation broken by an interrupt
      - ``core_lrsc_irq``
      - The timer interrupt sweeps across an LR/SC loop one cycle later each
        round. An SC after an interrupt taken after its LR must fail.
    * - An LR/SC reservation broken by an eviction
      - ``core_lrsc_evict``
-     - Written on another branch and not yet merged here.
+     - An LR, a wait longer than the time the reserved line is held, then
+       loads of sixteen more lines of the same D-cache set. The SC must fail
+       and write nothing. A second round without the evicting loads shows
+       that the wait alone does not clear the reservation.
 
 Every corner-case test also compares each retired instruction with the
 reference model.
