@@ -59,6 +59,36 @@ synthesize
 write_netlist $out_dir/netlist.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
+report_checks -path_count 5000 -format end > $out_dir/endpoints.txt
+report_estimate -path_count 10 > $out_dir/estimate.txt
+
+# ten worst path groups: failing endpoints grouped by register, bit and cell suffix dropped
+set groups [dict create]
+set channel [open $out_dir/endpoints.txt r]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack ([-+0-9.eE]+)} $line -> endpoint endpoint_slack]} {
+    continue
+  }
+  if {$endpoint_slack >= 0} {
+    continue
+  }
+  regsub {\$.*$} $endpoint {} group
+  regsub -all {\[[0-9]+\]} $group {} group
+  regsub {/[A-Za-z0-9_]+$} $group {} group
+  if {![dict exists $groups $group] || $endpoint_slack < [lindex [dict get $groups $group] 0]} {
+    set count [expr {[dict exists $groups $group] ? [lindex [dict get $groups $group] 1] : 0}]
+    dict set groups $group [list $endpoint_slack $count]
+  }
+  dict set groups $group [lreplace [dict get $groups $group] 1 1 \
+    [expr {[lindex [dict get $groups $group] 1] + 1}]]
+}
+close $channel
+set ranked [lsort -real -index 1 [lmap {group entry} $groups {list $group [lindex $entry 0] [lindex $entry 1]}]]
+set channel [open $out_dir/path_groups.txt w]
+foreach entry [lrange $ranked 0 9] {
+  puts $channel [format "%-60s %10.1f %8d" {*}$entry]
+}
+close $channel
 
 set cells [get_cells -hierarchical *]
 set macros [get_cells -hierarchical -filter "is_macro==true" *]
