@@ -194,7 +194,7 @@ $(ELAB_DIR)/%.log: FORCE
 # synthesis, not run in CI
 #
 # The core and each unit alone at the slow corner; prints cells without macros, macros and the
-# worst setup slack of each.
+# worst setup slack of each, then the ten worst failing path groups of each.
 
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_UNITS := $(filter-out $(LIBRARY_LISTS),$(LIST_NAMES))
@@ -205,6 +205,12 @@ synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /synth.log,$(SYNTH_UNITS)))
 	@for unit in $(SYNTH_UNITS); do \
 	  grep -h '^synthesis result:' $(SYNTH_DIR)/$$unit/synth.log | \
 	    awk '{ printf "%-16s %10s %8s %14s\n", $$3, $$5, $$7, $$9 }'; \
+	done
+	@for unit in $(SYNTH_UNITS); do \
+	  if [ -s $(SYNTH_DIR)/$$unit/path_groups.txt ]; then \
+	    echo "$$unit: worst failing path groups (endpoint register, worst slack ps, endpoints)"; \
+	    cat $(SYNTH_DIR)/$$unit/path_groups.txt; \
+	  fi; \
 	done
 
 # units run one after another, each on every core
