@@ -31,12 +31,13 @@ handshakes at each unit boundary.
    * - F1
      - 0
      - dgf_icache
-     - Take the block from the FTQ, read the tag and data arrays, look up
-       the ITLB.
+     - Take the block from the FTQ, read the tag and data arrays, match
+       the address in the ITLB.
    * - F2
      - 1
      - dgf_icache
-     - Compare tags, select the way, load the packet register.
+     - Read the matched ITLB entry, compare tags, select the way, load
+       the packet register.
    * - FB
      - 2
      - dgf_decode

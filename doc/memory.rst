@@ -225,10 +225,93 @@ page already out waits for the next answer.
 
 An L1 TLB fills a free entry first. Otherwise it replaces a pseudo-random
 entry that has been hit since its own fill, and it keeps an entry that has
-not, because with more pages in flight than entries the fills for younger
-accesses would otherwise keep evicting the page of an older access before
-it replays. When every entry is waiting for its first hit, a fill replaces
-a pseudo-random one and all entries count as hit again.
+not, so that the fills for younger accesses rarely evict the page of an
+older access before it replays. When every entry is waiting for its first
+hit, a fill replaces a pseudo-random one and all entries count as hit
+again. The entry kept for the oldest access (below) is never replaced.
+
+Forward progress
+~~~~~~~~~~~~~~~~
+
+The DTLB marks a lookup as the oldest (``lookup_oldest``) when its load or
+store is at the ROB head. A miss becomes the oldest miss when such a lookup
+launches it, or when such a lookup misses on its page while it is
+outstanding. The answer to the oldest miss is kept for the oldest access
+until that access has used it:
+
+* The entry that it fills is not chosen as a victim until a lookup marked
+  as the oldest hits it.
+* The fault record that it writes is dropped only when a lookup marked as
+  the oldest takes the fault, by ``clear_fault`` or by a flush.
+
+One answer is kept at a time, and the next oldest answer replaces it. A
+flush drops it. The access at the ROB head therefore finds its own
+translation when it replays, whatever the number of pages in flight, and
+once it completes the next access becomes the oldest. Because the load
+queue replays its oldest ready load first, the head load is also the first
+to retry after each answer.
+
+Fault records
+~~~~~~~~~~~~~
+
+A walk that faults fills no entry. Its answer is written into a fault
+record, which holds the page, the access kind and the regime. The DTLB has
+one record for each of its two miss registers and the ITLB has one. An
+answer is written into the record of its own miss register, or into the
+other record when that one is kept for the oldest access. A lookup that
+matches a valid record in page, access kind and regime hits and reports
+the recorded fault, ahead of any entry.
+
+A DTLB port that takes the fault (``fault_taken``) drops the record that it
+hit. Two outstanding DTLB misses that both fault therefore leave two
+records, and each access sees its own fault without walking again. The ITLB
+drops its record on every front-end redirect (``clear_fault``). Every flush
+drops all records.
+
+Lookup timing
+~~~~~~~~~~~~~
+
+The DTLB answers a lookup in the cycle of the lookup. The ITLB lookup spans
+F1 and F2. In F1 the fetch address is compared with every entry and with
+the fault record, and the one-hot match and the address are registered. In
+F2 the matched entry is read, the physical page number is formed and the
+permissions are checked, and a miss is launched from F2. A fill, fault
+write or flush in the F1 cycle may have changed the matched entry, so such
+a lookup reads as a miss in F2 and launches nothing. The block then retries
+from the I-cache replay queue.
+
+.. list-table:: L1 TLB lookup signals (``dgf_tlb``)
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``lookup_valid``, ``lookup_vpn``, ``lookup_access``
+     - in
+     - One lookup a port and cycle.
+   * - ``lookup_dirty``
+     - in
+     - A store at the ROB head that may set D.
+   * - ``lookup_oldest``
+     - in
+     - The access is at the ROB head (DTLB only, 0 in the ITLB).
+   * - ``hit``, ``ppn``, ``io``
+     - out
+     - Result, in the lookup cycle (DTLB) or the next cycle (ITLB).
+   * - ``page_fault``, ``access_fault``, ``dirty_needed``
+     - out
+     - Outcome of a hit, from the entry or a fault record.
+   * - ``fault_taken``
+     - in
+     - The port's access takes its fault, so the record that it hit is
+       dropped.
+   * - ``clear_fault``
+     - in
+     - Drop every fault record.
+   * - ``miss_launch``, ``miss_busy``
+     - out
+     - A miss is launched this cycle, and a miss is outstanding.
 
 .. list-table:: L1 TLB to dgf_mmu (``dgf_tlb_if``)
    :header-rows: 1

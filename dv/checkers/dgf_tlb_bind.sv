@@ -9,6 +9,7 @@ bind dgf_tlb dgf_tlb_chk #(
     .satp_mode      (satp_mode),
     .lookup_vpn     (lookup_vpn),
     .lookup_valid   (lookup_valid),
+    .result_valid   (use_valid),
     .hit            (hit),
     .page_fault     (page_fault),
     .access_fault   (access_fault),
@@ -26,8 +27,7 @@ bind dgf_tlb dgf_tlb_chk #(
     .tag            (tag),
     .tag_machine    (tag_machine),
     .entry          (entry),
-    .entry_hit      (entry_hit),
-    .hit_index      (hit_index),
+    .match_first    (match_first),
     .busy           (busy),
     .miss_launch    (miss_launch)
 );

@@ -14,6 +14,8 @@ module dgf_tlb_chk
 
     input logic [PORTS-1:0] lookup_valid,
     input logic [PORTS-1:0][VPN_W-1:0] lookup_vpn,
+    // lookups whose results show this cycle, a cycle after lookup_valid in a split tlb
+    input logic [PORTS-1:0] result_valid,
     input logic [PORTS-1:0] hit,
     input logic [PORTS-1:0] page_fault,
     input logic [PORTS-1:0] access_fault,
@@ -30,14 +32,13 @@ module dgf_tlb_chk
     input logic                flush_vpn_valid,
 
     // entries and the winner of each lookup
-    input logic       [ENTRIES-1:0]                 valid,
-    input logic       [ENTRIES-1:0][     VPN_W-1:0] tag,
-    input logic       [ENTRIES-1:0]                 tag_machine,
-    input tlb_entry_t [ENTRIES-1:0]                 entry,
-    input logic       [  PORTS-1:0]                 entry_hit,
-    input logic       [  PORTS-1:0][IndexWidth-1:0] hit_index,
-    input logic       [ MISSES-1:0]                 busy,
-    input logic                                     miss_launch
+    input logic       [ENTRIES-1:0]              valid,
+    input logic       [ENTRIES-1:0][  VPN_W-1:0] tag,
+    input logic       [ENTRIES-1:0]              tag_machine,
+    input tlb_entry_t [ENTRIES-1:0]              entry,
+    input logic       [  PORTS-1:0][ENTRIES-1:0] match_first,
+    input logic       [ MISSES-1:0]              busy,
+    input logic                                  miss_launch
 );
 
   logic flush;
@@ -45,18 +46,18 @@ module dgf_tlb_chk
 
   // lookup results
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] |-> !$isunknown(
+    assert property (@(posedge clk) disable iff (!rst_n) result_valid[p] |-> !$isunknown(
         {hit[p], page_fault[p], access_fault[p], dirty_needed[p]}
     ))
     else $error("%m: unknown lookup result on port %0d", p);
 
     // d is set before the pmp check, as the walk does, so dirty_needed may come with an
     // access fault
-    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] && hit[p] &&
+    assert property (@(posedge clk) disable iff (!rst_n) result_valid[p] && hit[p] &&
         page_fault[p] |-> !access_fault[p] && !dirty_needed[p])
     else $error("%m: page fault with another outcome on port %0d", p);
 
-    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] && !hit[p] |->
+    assert property (@(posedge clk) disable iff (!rst_n) result_valid[p] && !hit[p] |->
         !page_fault[p] && !access_fault[p] && !dirty_needed[p])
     else $error("%m: a miss reports a fault on port %0d", p);
   end
@@ -87,16 +88,12 @@ module dgf_tlb_chk
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] |->
-        entry_hit[p] == found && (!found || hit_index[p] == winner))
+    assert property (@(posedge clk) disable iff (!rst_n) lookup_valid[p] |-> $onehot0(
+        match_first[p]
+    ) && (|match_first[p]) == found && (!found || match_first[p][winner]))
     else
       $error(
-          "%m: port %0d chose entry %0d (hit %b), expected %0d (hit %b)",
-          p,
-          hit_index[p],
-          entry_hit[p],
-          winner,
-          found
+          "%m: port %0d chose entries %h, expected %0d (hit %b)", p, match_first[p], winner, found
       );
   end
 

@@ -124,5 +124,5 @@ bind dgf_tlb dgf_tlb_formal_chk #(
     .fill           (fill),
     .fault_write    (fault_write),
     .miss_vpn       (answer_vpn),
-    .fault_valid    (fault_valid)
+    .fault_valid    (|fault_valid)
 );

@@ -17,7 +17,9 @@ module dgf_tlb_formal
     input logic    [PORTS-1:0][VPN_W-1:0] lookup_vpn,
     input access_e [PORTS-1:0]            lookup_access,
     input logic    [PORTS-1:0]            lookup_dirty,
+    input logic    [PORTS-1:0]            lookup_oldest,
     input logic                           clear_fault,
+    input logic    [PORTS-1:0]            fault_taken,
 
     input logic                   req_ready,
     input logic                   resp_valid,
@@ -68,6 +70,7 @@ module dgf_tlb_formal
       .lookup_vpn   (lookup_vpn),
       .lookup_access(lookup_access),
       .lookup_dirty (lookup_dirty),
+      .lookup_oldest(lookup_oldest),
       .hit          (hit),
       .ppn          (ppn),
       .page_fault   (page_fault),
@@ -75,6 +78,7 @@ module dgf_tlb_formal
       .dirty_needed (dirty_needed),
       .io           (io),
       .clear_fault  (clear_fault),
+      .fault_taken  (fault_taken),
       .miss_launch  (miss_launch),
       .miss_busy    (),
       .mmu          (mmu)
@@ -258,7 +262,7 @@ module dgf_tlb_formal
   always_comb begin
     holders = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      holders += 3'(dut.g_port[0].address_match[e] && dut.in_regime[e]);
+      holders += 3'(dut.g_match_port[0].address_match[e] && dut.in_regime[e]);
     end
     if (reset_done && rst_n) begin
       cover (lookup_valid[0] && hit[0] && holders >= 3'd2);

@@ -99,6 +99,7 @@ module dgf_icache
   logic tlb_io;
   logic f1_fault;
   exc_cause_e f1_cause;
+  logic f1_translated;
 
   // f2
   logic f2_valid;
@@ -107,10 +108,14 @@ module dgf_icache
   set_t f2_set;
   ftq_idx_t f2_ftq;
   logic f2_error;
+  logic f2_early_fault;
+  exc_cause_e f2_early_cause;
+  logic f2_translated;
   logic f2_fault;
   exc_cause_e f2_cause;
   logic f2_tlb_miss;
-  tag_t f2_ppn;
+  logic f2_install;
+  tag_t f2_install_tag;
   logic f2_live;
   logic f2_deliver;
   logic f2_push;
@@ -226,9 +231,12 @@ module dgf_icache
 
   // dirty_needed concerns stores only
   /* verilator lint_off PINCONNECTEMPTY */
+  // The itlb matches in f1 and reads the winning entry in f2, so the page number and the fault
+  // outcome arrive in f2.
   dgf_tlb #(
       .ENTRIES(32),
-      .PORTS  (1)
+      .PORTS  (1),
+      .SPLIT  (1'b1)
   ) u_itlb (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -240,6 +248,7 @@ module dgf_icache
       .lookup_vpn   (lookup_vpn),
       .lookup_access(ACCESS_FETCH),
       .lookup_dirty (1'b0),
+      .lookup_oldest(1'b0),
       .hit          (tlb_hit),
       .ppn          (tlb_ppn),
       .page_fault   (tlb_page_fault),
@@ -247,28 +256,17 @@ module dgf_icache
       .dirty_needed (),
       .io           (tlb_io),
       .clear_fault  (ftq.flush),
+      .fault_taken  (1'b0),
       .miss_launch  (),
       .miss_busy    (),
       .mmu          (itlb)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  always_comb begin
-    f1_fault = 1'b1;
-    f1_cause = EXC_INSN_ACCESS;
-    if (f1_error) begin
-      f1_cause = EXC_INSN_ACCESS;
-    end else if (f1_pc.invalid) begin
-      f1_cause = translate ? EXC_INSN_PAGE : EXC_INSN_ACCESS;
-    end else if (tlb_page_fault) begin
-      f1_cause = EXC_INSN_PAGE;
-    end else if (!(tlb_hit && (tlb_access_fault || tlb_io))) begin
-      f1_fault = 1'b0;
-    end
-    if (lookup_stale) begin
-      f1_fault = 1'b0;
-    end
-  end
+  // faults known in f1; the itlb's own come in f2
+  assign f1_fault = !lookup_stale && (f1_error || f1_pc.invalid);
+  assign f1_cause = (!f1_error && translate) ? EXC_INSN_PAGE : EXC_INSN_ACCESS;
+  assign f1_translated = !lookup_stale && !f1_error && !f1_pc.invalid;
 
   // tag array: the walk, then tag installs, then f1
   logic tag_enable;
@@ -368,18 +366,25 @@ module dgf_icache
     f2_retry    <= !arrays_free || lookup_stale;
     f2_pc       <= f1_pc;
     f2_ftq      <= f1_ftq;
-    f2_error    <= f1_error;
-    f2_fault    <= f1_fault;
-    f2_cause    <= f1_cause;
-    f2_tlb_miss <= !tlb_hit;
-    f2_ppn      <= install_read ? install_tag : tlb_ppn;
+    f2_error       <= f1_error;
+    f2_early_fault <= f1_fault;
+    f2_early_cause <= f1_cause;
+    f2_translated  <= f1_translated;
+    f2_install     <= install_read;
+    f2_install_tag <= install_tag;
   end
+
+  assign f2_tlb_miss = !tlb_hit;
+  assign f2_fault = f2_early_fault ||
+      (f2_translated && (tlb_page_fault || (tlb_hit && (tlb_access_fault || tlb_io))));
+  assign f2_cause = f2_early_fault ? f2_early_cause :
+      (tlb_page_fault ? EXC_INSN_PAGE : EXC_INSN_ACCESS);
 
   assign f2_set = f2_pc.addr[LINE_OFFSET_W+:SET_W];
 
   // a tag install loads its tag here in its read cycle, when f1 is idle or its block retries,
   // and so borrows the comparators
-  assign compare_tag = f2_ppn;
+  assign compare_tag = f2_install ? f2_install_tag : tlb_ppn;
 
   for (genvar w = 0; w < WAYS; w++) begin : g_compare
     assign way_hit[w] = tag_rdata[w].valid && (tag_rdata[w].tag == compare_tag);
@@ -409,7 +414,7 @@ module dgf_icache
       .rst_n(rst_n),
       .miss_valid(miss_valid),
       .miss_set(f2_set),
-      .miss_tag(f2_ppn),
+      .miss_tag(compare_tag),
       .miss_row_valid({
         tag_rdata[3].valid, tag_rdata[2].valid, tag_rdata[1].valid, tag_rdata[0].valid
       }),

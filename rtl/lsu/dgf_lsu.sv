@@ -103,6 +103,7 @@ module dgf_lsu
   logic [1:0][VPN_W-1:0] tlb_vpn;
   access_e [1:0] tlb_access;
   logic [1:0] tlb_dirty;
+  logic [1:0] tlb_oldest;
   logic [1:0] tlb_hit;
   logic [1:0][PPN_W-1:0] tlb_ppn;
   logic [1:0] tlb_page_fault;
@@ -134,13 +135,15 @@ module dgf_lsu
       .lookup_vpn   (tlb_vpn),
       .lookup_access(tlb_access),
       .lookup_dirty (tlb_dirty),
+      .lookup_oldest(tlb_oldest),
       .hit          (tlb_hit),
       .ppn          (tlb_ppn),
       .page_fault   (tlb_page_fault),
       .access_fault (tlb_access_fault),
       .dirty_needed (tlb_dirty_needed),
       .io           (tlb_io),
-      .clear_fault  (load_fault_taken || store_fault_taken),
+      .clear_fault  (1'b0),
+      .fault_taken  ({store_fault_taken, load_fault_taken}),
       .miss_launch  (miss_launch),
       .miss_busy    (miss_busy),
       .mmu          (dtlb)
@@ -530,6 +533,7 @@ module dgf_lsu
       .tlb_access_fault(tlb_access_fault[0]),
       .tlb_io(tlb_io[0]),
       .tlb_fault_taken(load_fault_taken),
+      .tlb_oldest(tlb_oldest[0]),
       .dc_valid(dcache.load_valid),
       .dc_index(dcache.load_index),
       .dc_id(dcache.load_id),
@@ -726,6 +730,7 @@ module dgf_lsu
       !(sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY));
   assign tlb_vpn[1] = sa1_access[VADDR_W-1:PAGE_OFFSET_W];
   assign tlb_dirty = {sa1_at_head, 1'b0};
+  assign tlb_oldest[1] = commit.head_valid && (commit.head == sa1.rob);
 
   always_comb begin
     logic wait_here;

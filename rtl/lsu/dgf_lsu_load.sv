@@ -42,6 +42,7 @@ module dgf_lsu_load
     input  logic             tlb_access_fault,
     input  logic             tlb_io,
     output logic             tlb_fault_taken,
+    output logic             tlb_oldest,
 
     // d-cache load port
     output logic                            dc_valid,
@@ -314,6 +315,7 @@ module dgf_lsu_load
   assign dc1_live = dc1.valid && !dies(dc1.pass, dc1.lq, kill_valid, kill_lq, flush);
   assign tlb_valid = dc1.valid && translated(dc1.pass) && !dc1_bad;
   assign tlb_vpn = dc1.access[VADDR_W-1:PAGE_OFFSET_W];
+  assign tlb_oldest = head_valid && (head == dc1.rob);
   assign paddr = {tlb_ppn, dc1.access[PAGE_OFFSET_W-1:0]};
   assign access_misaligned = misaligned(dc1.vaddr[2:0], dc1.size);
   assign head_ok = head_valid && (head == dc1.rob) && (sq_head == dc1.sq) && head_idle;

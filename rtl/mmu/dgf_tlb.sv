@@ -5,6 +5,8 @@ module dgf_tlb
     parameter int unsigned PORTS = 1,
     // misses outstanding at once, one or two
     parameter int unsigned MISSES = 1,
+    // look up in one cycle and use the entry in the next
+    parameter bit SPLIT = 1'b0,
     localparam int unsigned IndexWidth = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -16,11 +18,13 @@ module dgf_tlb
     input logic        mxr,
     input logic  [3:0] satp_mode,
 
-    // lookup, answered in the same cycle
+    // lookup, answered in the same cycle, or in the next one with SPLIT
     input  logic    [PORTS-1:0]            lookup_valid,
     input  logic    [PORTS-1:0][VPN_W-1:0] lookup_vpn,
     input  access_e [PORTS-1:0]            lookup_access,
     input  logic    [PORTS-1:0]            lookup_dirty,
+    // the access is the oldest in the core, so its answer is kept until it has used it
+    input  logic    [PORTS-1:0]            lookup_oldest,
     output logic    [PORTS-1:0]            hit,
     output logic    [PORTS-1:0][PPN_W-1:0] ppn,
     output logic    [PORTS-1:0]            page_fault,
@@ -28,11 +32,12 @@ module dgf_tlb
     output logic    [PORTS-1:0]            dirty_needed,
     output logic    [PORTS-1:0]            io,
 
-    // the last walk that faulted stays visible until a flush or this pulse
-    input  logic clear_fault,
-    output logic miss_launch,
+    // fault records stay until a flush, clear_fault, or a port that takes its fault
+    input  logic             clear_fault,
+    input  logic [PORTS-1:0] fault_taken,
+    output logic             miss_launch,
     // a miss is outstanding
-    output logic miss_busy,
+    output logic             miss_busy,
 
     dgf_tlb_if.tlb mmu
 );
@@ -127,9 +132,12 @@ module dgf_tlb
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  localparam int unsigned MissWidth = 1;
+
   // miss registers
   logic [MISSES-1:0] busy;
   logic [MISSES-1:0] sent;
+  logic [MISSES-1:0] miss_oldest;
   logic [MISSES-1:0][VPN_W-1:0] miss_vpn;
   access_e [MISSES-1:0] miss_access;
   logic [MISSES-1:0] miss_dirty;
@@ -139,9 +147,18 @@ module dgf_tlb
   logic [MISSES-1:0] miss_refresh;
   logic [MISSES-1:0][IndexWidth-1:0] miss_refresh_index;
 
-  // fault record
-  logic fault_valid;
-  fault_record_t fault_record;
+  // fault records, one a miss register
+  logic [MISSES-1:0] fault_valid;
+  fault_record_t [MISSES-1:0] fault_record;
+
+  // the answer kept for the oldest access
+  logic lock_valid;
+  logic lock_fault;
+  logic [IndexWidth-1:0] lock_index;
+  logic [MissWidth-1:0] lock_record;
+  logic lock_entry;
+
+  assign lock_entry = lock_valid && !lock_fault;
 
   // entries of the current regime; a translated entry never belongs to machine mode
   logic [ENTRIES-1:0] in_regime;
@@ -151,7 +168,100 @@ module dgf_tlb
         (!tag_machine[e] && translate);
   end
 
-  // lookup
+  // match
+  logic [PORTS-1:0][ENTRIES-1:0] match_first;
+  logic [PORTS-1:0][ MISSES-1:0] match_fault;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_match_port
+    logic [ENTRIES-1:0] address_match;
+
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_match
+      assign address_match[e] = valid[e] && vpn_matches(lookup_vpn[p], tag[e], entry[e].level);
+    end
+
+    // the lowest matching entry wins, so a stale overlap still gives one whole entry
+    always_comb begin
+      match_first[p] = '0;
+      for (int e = ENTRIES - 1; e >= 0; e--) begin
+        if (address_match[e] && in_regime[e]) begin
+          match_first[p]    = '0;
+          match_first[p][e] = 1'b1;
+        end
+      end
+    end
+
+    for (genvar r = 0; r < MISSES; r++) begin : g_record
+      assign match_fault[p][r] = fault_valid[r] && (fault_record[r].vpn == lookup_vpn[p]) &&
+          (fault_record[r].access == lookup_access[p]) &&
+          (fault_record[r].identity == !translate) && (fault_record[r].machine == machine);
+    end
+  end
+
+  // use stage
+  logic fill;
+  logic fault_write;
+  logic flush;
+
+  assign flush = mmu.flush_all || mmu.flush_vpn_valid;
+
+  logic [PORTS-1:0] use_valid;
+  logic [PORTS-1:0][VPN_W-1:0] use_vpn;
+  access_e [PORTS-1:0] use_access;
+  logic [PORTS-1:0] use_dirty;
+  logic [PORTS-1:0] use_oldest;
+  logic [PORTS-1:0][ENTRIES-1:0] use_first;
+  logic [PORTS-1:0][MISSES-1:0] use_fault;
+  priv_e use_priv;
+  logic use_sum;
+  logic use_mxr;
+  logic use_translate;
+  logic use_machine;
+  logic use_stale;
+
+  // With SPLIT the entry that matched is read a cycle after the compare. A fill, fault write or
+  // flush in between may have changed that entry, so the lookup then reads as a miss and
+  // launches nothing, and the requester looks up again.
+  if (SPLIT) begin : g_split
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        use_valid <= '0;
+        use_stale <= 1'b0;
+      end else begin
+        use_valid <= lookup_valid;
+        use_stale <= fill || fault_write || flush;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      use_vpn       <= lookup_vpn;
+      use_access    <= lookup_access;
+      use_dirty     <= lookup_dirty;
+      use_oldest    <= lookup_oldest;
+      use_first     <= match_first;
+      use_fault     <= match_fault;
+      use_priv      <= priv;
+      use_sum       <= sum;
+      use_mxr       <= mxr;
+      use_translate <= translate;
+      use_machine   <= machine;
+    end
+  end else begin : g_direct
+    assign use_valid     = lookup_valid;
+    assign use_stale     = 1'b0;
+    assign use_vpn       = lookup_vpn;
+    assign use_access    = lookup_access;
+    assign use_dirty     = lookup_dirty;
+    assign use_oldest    = lookup_oldest;
+    assign use_first     = match_first;
+    assign use_fault     = match_fault;
+    assign use_priv      = priv;
+    assign use_sum       = sum;
+    assign use_mxr       = mxr;
+    assign use_translate = translate;
+    assign use_machine   = machine;
+  end
+
+  // outcome
   logic [PORTS-1:0] entry_hit;
   logic [PORTS-1:0] fault_hit;
   logic [PORTS-1:0] refresh;
@@ -160,27 +270,11 @@ module dgf_tlb
   logic [PORTS-1:0][ENTRIES-1:0] used_by;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic [ENTRIES-1:0] address_match;
-    logic [ENTRIES-1:0] first;
     outcome_t [ENTRIES-1:0] outcome;
     outcome_t chosen;
+    logic fault_page;
 
-    assign used_by[p] = lookup_valid[p] ? first : '0;
-
-    for (genvar e = 0; e < ENTRIES; e++) begin : g_match
-      assign address_match[e] = valid[e] && vpn_matches(lookup_vpn[p], tag[e], entry[e].level);
-    end
-
-    // the lowest matching entry wins, so a stale overlap still gives one whole entry
-    always_comb begin
-      first = '0;
-      for (int e = ENTRIES - 1; e >= 0; e--) begin
-        if (address_match[e] && in_regime[e]) begin
-          first    = '0;
-          first[e] = 1'b1;
-        end
-      end
-    end
+    assign used_by[p] = (use_valid[p] && !use_stale) ? use_first[p] : '0;
 
     // Each entry's outcome is worked out beside the address compare, so only the winner's
     // outcome bits pass the multiplexer.
@@ -190,19 +284,21 @@ module dgf_tlb
       logic dirty_clear;
       logic stale;
 
-      assign page_ok = entry[e].identity || page_allows(entry[e], lookup_access[p], priv, sum, mxr);
-      assign pmp_ok = pmp_allows(entry[e], lookup_access[p]);
-      assign dirty_clear = !entry[e].identity && (lookup_access[p] == ACCESS_STORE) && !entry[e].d;
+      assign page_ok = entry[e].identity || page_allows(
+          entry[e], use_access[p], use_priv, use_sum, use_mxr
+      );
+      assign pmp_ok = pmp_allows(entry[e], use_access[p]);
+      assign dirty_clear = !entry[e].identity && (use_access[p] == ACCESS_STORE) && !entry[e].d;
 
       // a clear, or d clear for a permitted store that asks for it, sends the page back to the
       // walker
       assign stale = !entry[e].identity &&
-          (!entry[e].a || (dirty_clear && lookup_dirty[p] && page_ok));
+          (!entry[e].a || (dirty_clear && use_dirty[p] && page_ok));
 
       assign outcome[e].refresh = stale;
       assign outcome[e].page_fault = !stale && !page_ok;
       assign outcome[e].access_fault = !stale && page_ok && !pmp_ok;
-      assign outcome[e].dirty_needed = !stale && page_ok && dirty_clear && !lookup_dirty[p];
+      assign outcome[e].dirty_needed = !stale && page_ok && dirty_clear && !use_dirty[p];
     end
 
     always_comb begin
@@ -211,32 +307,38 @@ module dgf_tlb
       hit_index[p] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         hit_data[p] = hit_data[p] |
-            ({$bits(hit_data_t) {first[e]}} & {entry[e].ppn, entry[e].level, entry[e].io});
-        chosen = chosen | ({$bits(outcome_t) {first[e]}} & outcome[e]);
-        hit_index[p] = hit_index[p] | ({IndexWidth{first[e]}} & IndexWidth'(e));
+            ({$bits(hit_data_t) {use_first[p][e]}} & {entry[e].ppn, entry[e].level, entry[e].io});
+        chosen = chosen | ({$bits(outcome_t) {use_first[p][e]}} & outcome[e]);
+        hit_index[p] = hit_index[p] | ({IndexWidth{use_first[p][e]}} & IndexWidth'(e));
       end
     end
 
-    assign entry_hit[p] = |first;
-    assign refresh[p] = chosen.refresh;
-    assign fault_hit[p] = fault_valid && (fault_record.vpn == lookup_vpn[p]) &&
-        (fault_record.access == lookup_access[p]) && (fault_record.identity == !translate) &&
-        (fault_record.machine == machine);
+    always_comb begin
+      fault_page = 1'b0;
+      for (int r = 0; r < MISSES; r++) begin
+        fault_page = fault_page | (use_fault[p][r] && fault_record[r].page);
+      end
+    end
 
-    assign hit[p] = fault_hit[p] || (entry_hit[p] && !chosen.refresh);
-    assign ppn[p] = page_number(lookup_vpn[p], hit_data[p].ppn, hit_data[p].level);
+    assign entry_hit[p] = |use_first[p];
+    assign fault_hit[p] = |use_fault[p];
+    assign refresh[p] = chosen.refresh;
+
+    assign hit[p] = !use_stale && (fault_hit[p] || (entry_hit[p] && !chosen.refresh));
+    assign ppn[p] = page_number(use_vpn[p], hit_data[p].ppn, hit_data[p].level);
     assign io[p] = hit_data[p].io;
-    assign page_fault[p] = fault_hit[p] ? fault_record.page : chosen.page_fault;
-    assign access_fault[p] = fault_hit[p] ? !fault_record.page : chosen.access_fault;
-    assign dirty_needed[p] = !fault_hit[p] && chosen.dirty_needed;
+    assign page_fault[p] = !use_stale && (fault_hit[p] ? fault_page : chosen.page_fault);
+    assign access_fault[p] = !use_stale && (fault_hit[p] ? !fault_page : chosen.access_fault);
+    assign dirty_needed[p] = !use_stale && !fault_hit[p] && chosen.dirty_needed;
   end
 
   // Victim: the first free entry, else a pseudo-random one that has been hit since its fill.
-  // A fill that has not been used yet is kept, because with more pages in flight than entries
-  // the fills of younger accesses would otherwise evict the page of an older one before it
-  // replays, again and again.
+  // A fill that has not been used yet is kept, so that younger accesses rarely evict the page of
+  // an older one before it replays. The entry kept for the oldest access is never taken, which
+  // is what guarantees progress when every entry is waiting for its first hit.
   logic [LfsrWidth-1:0] lfsr;
   logic [IndexWidth-1:0] victim;
+  logic [IndexWidth-1:0] random_pick;
   logic [IndexWidth-1:0] random_victim;
   logic [IndexWidth-1:0] used_victim;
   logic used_found;
@@ -258,13 +360,15 @@ module dgf_tlb
     end
   end
 
-  assign random_victim = lfsr[IndexWidth-1:0];
+  assign random_pick = lfsr[IndexWidth-1:0];
+  assign random_victim = (lock_entry && (random_pick == lock_index)) ?
+      (random_pick ^ IndexWidth'(1)) : random_pick;
 
   always_comb begin
     used_found  = 1'b0;
     used_victim = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (valid[e] && !fresh[e]) begin
+      if (valid[e] && !fresh[e] && !(lock_entry && (lock_index == IndexWidth'(e)))) begin
         used_found  = 1'b1;
         used_victim = IndexWidth'(e);
       end
@@ -281,15 +385,10 @@ module dgf_tlb
   end
 
   // miss selection: the lowest port whose page has no miss out, into the lowest free register
-  localparam int unsigned MissWidth = 1;
-
   logic launch;
   logic [PortWidth-1:0] launch_port;
   logic [MissWidth-1:0] launch_slot;
-  logic flush;
   logic [PORTS-1:0] pending;
-
-  assign flush = mmu.flush_all || mmu.flush_vpn_valid;
 
   // with one register a pending page also means no free register
   if (MISSES > 1) begin : g_pending
@@ -297,7 +396,7 @@ module dgf_tlb
       always_comb begin
         pending[p] = 1'b0;
         for (int m = 0; m < MISSES; m++) begin
-          if (busy[m] && (miss_vpn[m] == lookup_vpn[p])) begin
+          if (busy[m] && (miss_vpn[m] == use_vpn[p])) begin
             pending[p] = 1'b1;
           end
         end
@@ -312,8 +411,8 @@ module dgf_tlb
     launch_port = '0;
     launch_slot = '0;
     for (int p = PORTS - 1; p >= 0; p--) begin
-      if (lookup_valid[p] && !hit[p] && !pending[p]) begin
-        launch      = !(&busy) && !flush;
+      if (use_valid[p] && !hit[p] && !pending[p]) begin
+        launch      = !(&busy) && !flush && !use_stale;
         launch_port = PortWidth'(p);
       end
     end
@@ -327,22 +426,46 @@ module dgf_tlb
   assign miss_launch = launch;
   assign miss_busy   = |busy;
 
+  // an oldest access that misses on a page already out marks that miss as its own
+  logic [MISSES-1:0] oldest_waits;
+
+  always_comb begin
+    oldest_waits = '0;
+    for (int m = 0; m < MISSES; m++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (busy[m] && use_valid[p] && use_oldest[p] && !hit[p] && (miss_vpn[m] == use_vpn[p])) begin
+          oldest_waits[m] = 1'b1;
+        end
+      end
+    end
+  end
+
   // answer
   logic [MissWidth-1:0] answer_slot;
   logic answer;
   logic answer_fault;
-  logic fill;
-  logic fault_write;
+  logic answer_oldest;
+  logic [MissWidth-1:0] fault_slot;
   logic [IndexWidth-1:0] fill_target;
   logic [VPN_W-1:0] answer_vpn;
 
-  assign answer_slot  = (MISSES > 1) ? MissWidth'(mmu.resp_id) : '0;
-  assign answer       = mmu.resp_valid && busy[answer_slot] && sent[answer_slot] && !flush;
-  assign answer_fault = mmu.resp_page_fault || mmu.resp_access_fault;
-  assign fill         = answer && !answer_fault;
-  assign fault_write  = answer && answer_fault;
-  assign fill_target  = miss_refresh[answer_slot] ? miss_refresh_index[answer_slot] : victim;
-  assign answer_vpn   = miss_vpn[answer_slot];
+  assign answer_slot   = (MISSES > 1) ? MissWidth'(mmu.resp_id) : '0;
+  assign answer        = mmu.resp_valid && busy[answer_slot] && sent[answer_slot] && !flush;
+  assign answer_fault  = mmu.resp_page_fault || mmu.resp_access_fault;
+  assign answer_oldest = miss_oldest[answer_slot];
+  assign fill          = answer && !answer_fault;
+  assign fault_write   = answer && answer_fault;
+  assign fill_target   = miss_refresh[answer_slot] ? miss_refresh_index[answer_slot] : victim;
+  assign answer_vpn    = miss_vpn[answer_slot];
+
+  // a fault goes to the record of its miss register, unless the oldest access holds that one
+  always_comb begin
+    fault_slot = answer_slot;
+    if ((MISSES > 1) && lock_valid && lock_fault && (lock_record == answer_slot) &&
+        !answer_oldest) begin
+      fault_slot = ~answer_slot;
+    end
+  end
 
   // request: the register shown first stays until taken
   logic [MissWidth-1:0] request_slot;
@@ -375,24 +498,32 @@ module dgf_tlb
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      busy <= '0;
-      sent <= '0;
+      busy        <= '0;
+      sent        <= '0;
+      miss_oldest <= '0;
     end else begin
       for (int m = 0; m < MISSES; m++) begin
         if (launch && (launch_slot == MissWidth'(m))) begin
-          busy[m] <= 1'b1;
-          sent[m] <= 1'b0;
+          busy[m]        <= 1'b1;
+          sent[m]        <= 1'b0;
+          miss_oldest[m] <= use_oldest[launch_port];
         end else if (answer && (answer_slot == MissWidth'(m))) begin
-          busy[m] <= 1'b0;
-          sent[m] <= 1'b0;
-        end else if (mmu.req_valid && mmu.req_ready && (request_slot == MissWidth'(m))) begin
-          sent[m] <= 1'b1;
+          busy[m]        <= 1'b0;
+          sent[m]        <= 1'b0;
+          miss_oldest[m] <= 1'b0;
+        end else begin
+          if (mmu.req_valid && mmu.req_ready && (request_slot == MissWidth'(m))) begin
+            sent[m] <= 1'b1;
+          end
+          if (oldest_waits[m]) begin
+            miss_oldest[m] <= 1'b1;
+          end
         end
       end
     end
   end
 
-  // The miss registers, the fault record and every entry load on gated clocks. The write data
+  // The miss registers, the fault records and every entry load on gated clocks. The write data
   // is common to all entries, so no register needs a hold multiplexer.
   for (genvar m = 0; m < MISSES; m++) begin : g_miss
     logic miss_clk;
@@ -414,12 +545,12 @@ module dgf_tlb
     logic [IndexWidth-1:0] stored_refresh_index;
 
     always_ff @(posedge miss_clk) begin
-      stored_vpn <= lookup_vpn[launch_port];
-      stored_access <= lookup_access[launch_port];
-      stored_dirty <= lookup_dirty[launch_port] && (lookup_access[launch_port] == ACCESS_STORE);
-      stored_priv <= priv;
-      stored_identity <= !translate;
-      stored_machine <= machine;
+      stored_vpn <= use_vpn[launch_port];
+      stored_access <= use_access[launch_port];
+      stored_dirty <= use_dirty[launch_port] && (use_access[launch_port] == ACCESS_STORE);
+      stored_priv <= use_priv;
+      stored_identity <= !use_translate;
+      stored_machine <= use_machine;
       stored_refresh <= refresh[launch_port];
       stored_refresh_index <= hit_index[launch_port];
     end
@@ -441,9 +572,7 @@ module dgf_tlb
   assign mmu.req_dirty  = miss_dirty[request_slot];
   assign mmu.req_priv   = miss_priv[request_slot];
 
-  // fill and fault record
-  logic fault_clk;
-
+  // fill
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     logic entry_clk;
     logic [VPN_W-1:0] stored_vpn;
@@ -468,29 +597,84 @@ module dgf_tlb
     assign entry[e]       = stored_entry;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault_valid <= 1'b0;
-    end else if (flush || clear_fault) begin
-      fault_valid <= 1'b0;
-    end else if (fault_write) begin
-      fault_valid <= 1'b1;
+  // fault records; a port that takes a fault drops the record it hit, but only the oldest access
+  // drops the record kept for it
+  for (genvar r = 0; r < MISSES; r++) begin : g_fault
+    logic fault_clk;
+    logic write;
+    logic taken;
+    logic stored_valid;
+    fault_record_t stored_record;
+
+    assign write = fault_write && (fault_slot == MissWidth'(r));
+
+    always_comb begin
+      taken = 1'b0;
+      for (int p = 0; p < PORTS; p++) begin
+        if (fault_taken[p] && use_fault[p][r] && (use_oldest[p] ||
+            !(lock_valid && lock_fault && (lock_record == MissWidth'(r))))) begin
+          taken = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush || clear_fault) begin
+        stored_valid <= 1'b0;
+      end else if (write) begin
+        stored_valid <= 1'b1;
+      end else if (taken) begin
+        stored_valid <= 1'b0;
+      end
+    end
+
+    dgf_clock_gate u_fault_gate (
+        .clk        (clk),
+        .enable     (write),
+        .test_enable(1'b0),
+        .gated_clk  (fault_clk)
+    );
+
+    always_ff @(posedge fault_clk) begin
+      stored_record.vpn      <= answer_vpn;
+      stored_record.access   <= miss_access[answer_slot];
+      stored_record.identity <= miss_identity[answer_slot];
+      stored_record.machine  <= miss_machine[answer_slot];
+      stored_record.page     <= mmu.resp_page_fault;
+    end
+
+    assign fault_valid[r]  = stored_valid;
+    assign fault_record[r] = stored_record;
+  end
+
+  // lock on the oldest access's answer, dropped once that access has used it
+  logic oldest_used;
+
+  always_comb begin
+    oldest_used = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (use_oldest[p] && used_by[p][lock_index]) begin
+        oldest_used = 1'b1;
+      end
     end
   end
 
-  dgf_clock_gate u_fault_gate (
-      .clk        (clk),
-      .enable     (fault_write),
-      .test_enable(1'b0),
-      .gated_clk  (fault_clk)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lock_valid <= 1'b0;
+    end else if (answer && answer_oldest) begin
+      lock_valid <= 1'b1;
+    end else if (lock_fault ? !fault_valid[lock_record] : oldest_used) begin
+      lock_valid <= 1'b0;
+    end
+  end
 
-  always_ff @(posedge fault_clk) begin
-    fault_record.vpn      <= answer_vpn;
-    fault_record.access   <= miss_access[answer_slot];
-    fault_record.identity <= miss_identity[answer_slot];
-    fault_record.machine  <= miss_machine[answer_slot];
-    fault_record.page     <= mmu.resp_page_fault;
+  always_ff @(posedge clk) begin
+    if (answer && answer_oldest) begin
+      lock_fault  <= answer_fault;
+      lock_index  <= fill_target;
+      lock_record <= fault_slot;
+    end
   end
 
   // fresh bits; a fill that finds every valid entry fresh starts them all over

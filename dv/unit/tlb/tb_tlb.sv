@@ -28,7 +28,9 @@ module tb_tlb #(
   logic [Ports-1:0] access_fault;
   logic [Ports-1:0] dirty_needed;
   logic [Ports-1:0] io;
+  logic [Ports-1:0] lookup_oldest;
   logic clear_fault;
+  logic [Ports-1:0] fault_taken;
   logic miss_launch;
 
   dgf_tlb_if mmu ();
@@ -47,6 +49,7 @@ module tb_tlb #(
       .lookup_vpn   (lookup_vpn),
       .lookup_access(lookup_access),
       .lookup_dirty (lookup_dirty),
+      .lookup_oldest(lookup_oldest),
       .hit          (hit),
       .ppn          (ppn),
       .page_fault   (page_fault),
@@ -54,6 +57,7 @@ module tb_tlb #(
       .dirty_needed (dirty_needed),
       .io           (io),
       .clear_fault  (clear_fault),
+      .fault_taken  (fault_taken),
       .miss_launch  (miss_launch),
       .miss_busy    (),
       .mmu          (mmu.tlb)
@@ -254,7 +258,9 @@ module tb_tlb #(
     lookup_vpn = '0;
     lookup_access = '0;
     lookup_dirty = '0;
+    lookup_oldest = '0;
     clear_fault = 0;
+    fault_taken = '0;
     priv = PRIV_S;
     sum = 0;
     mxr = 0;
@@ -286,6 +292,7 @@ module tb_tlb #(
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       result_t want[Ports];
       logic [Ports-1:0] missed;
+      logic [Ports-1:0] record_hit;
       logic busy_before;
 
       if (cycle % RemapPeriod == RemapPeriod - 1) epoch++;
@@ -303,6 +310,8 @@ module tb_tlb #(
         lookup_vpn[p] = pool[$urandom_range(PoolSize-1)];
         lookup_access[p] = access_e'($urandom_range(2));
         lookup_dirty[p] = (lookup_access[p] == ACCESS_STORE) && ($urandom_range(3) == 0);
+        lookup_oldest[p] = ($urandom_range(3) == 0);
+        fault_taken[p] = lookup_oldest[p] && ($urandom_range(1) == 0);
       end
       clear_fault = ($urandom_range(499) == 0);
 
@@ -340,6 +349,9 @@ module tb_tlb #(
         want[p] = expected(lookup_vpn[p], lookup_access[p], lookup_dirty[p], candidates);
         if (lookup_valid[p] && candidates > 1) overlaps++;
         missed[p] = lookup_valid[p] && !want[p].hit;
+        record_hit[p] = fault_valid && fault_vpn == lookup_vpn[p] &&
+            fault_access == lookup_access[p] &&
+            fault_identity == !translating(priv, satp_mode) && fault_machine == (priv == PRIV_M);
         if (!lookup_valid[p]) continue;
         if (hit[p] !== want[p].hit) begin
           fail($sformatf(
@@ -410,6 +422,10 @@ module tb_tlb #(
         end
       end else begin
         if (clear_fault) fault_valid = 0;
+        // a port that takes a fault drops the record it hit
+        for (int p = 0; p < Ports; p++) begin
+          if (fault_taken[p] && record_hit[p]) fault_valid = 0;
+        end
         if (mmu.resp_valid) begin
           busy  = 0;
           taken = 0;
