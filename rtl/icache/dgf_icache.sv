@@ -363,9 +363,9 @@ module dgf_icache
   );
 
   always_ff @(posedge f2_clk) begin
-    f2_retry    <= !arrays_free || lookup_stale;
-    f2_pc       <= f1_pc;
-    f2_ftq      <= f1_ftq;
+    f2_retry       <= !arrays_free || lookup_stale;
+    f2_pc          <= f1_pc;
+    f2_ftq         <= f1_ftq;
     f2_error       <= f1_error;
     f2_early_fault <= f1_fault;
     f2_early_cause <= f1_cause;
