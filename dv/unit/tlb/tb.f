@@ -4,3 +4,4 @@ dv/checkers/dgf_tlb_chk.sv
 dv/checkers/dgf_tlb_bind.sv
 dv/checkers/dgf_tlb_formal_chk.sv
 dv/unit/tlb/tb_tlb.sv
+dv/unit/tlb/tb_tlb_progress.sv
