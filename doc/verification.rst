@@ -158,6 +158,33 @@ Every run must show each kind of stimulus (fills, faults, A/D updates,
 split superpages, bus errors, ``sfence.vma`` with both walkers busy, resets
 during a walk, shared misses, walk and page-walk-cache events), or it fails.
 
+L1 TLB testbenches
+------------------
+
+``dv/unit/tlb/`` holds two testbenches of dgf_tlb. Both run with the TLB
+checker bound, and neither uses the split lookup, which the I-cache
+testbench and the programs on the core exercise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``tlb``
+     - Two ports and one miss register against a model of the entries and
+       the fault record, with random lookups over eight pages, walker
+       answers, faults, flushes and context changes. Each lookup's hit,
+       page number and outcome are compared in its own cycle.
+   * - ``tlb_progress``
+     - Two ports and two miss registers, as in the DTLB, with directed
+       steps. Two misses out at once that both fault must each report
+       their own fault, and taking one must leave the other. An entry
+       filled for the oldest access must still hit after 120 further fills
+       that no lookup uses. A fault record kept for the oldest access must
+       survive a younger access that takes it and a later fault answer,
+       and must be dropped when the oldest access takes it.
+
 Corner cases
 ------------
 
