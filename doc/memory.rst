@@ -241,8 +241,8 @@ until that access has used it:
 
 * The entry that it fills is not chosen as a victim until a lookup marked
   as the oldest hits it.
-* The fault record that it writes is dropped only when a lookup marked as
-  the oldest takes the fault, by ``clear_fault`` or by a flush.
+* The fault record that it writes is dropped only by a flush, by
+  ``clear_fault``, or when a lookup marked as the oldest takes the fault.
 
 One answer is kept at a time, and the next oldest answer replaces it. A
 flush drops it. The access at the ROB head therefore finds its own
