@@ -102,3 +102,30 @@ only delays the write.
    * - ``int_div_grant``, ``fp_div_grant``
      - from issue
      - The slot six cycles ahead is reserved.
+
+Issue queue kills
+-----------------
+
+An issue queue entry holds its micro-op from dispatch until the micro-op
+leaves RF2. A flush empties every queue. A mispredicted branch removes every
+entry whose branch mask has the branch's tag set, and a correctly predicted
+branch clears its tag from every mask.
+
+A micro-op written in the cycle of a mispredict is checked against its own
+branch mask on the write port. It is not written when the mispredicted tag is
+set in that mask, and the occupancy reported to dispatch in the next cycle
+does not count it. The free slot it would use still holds the mask of its last
+occupant, which is never used for this check. Dispatch currently drops every
+micro-op in a mispredict cycle, so the check matters only when micro-ops older
+than the branch are dispatched in that cycle.
+
+.. list-table:: Unit tests of the issue queue kill
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``issue_queue_kill``
+     - Two micro-ops are written in the mispredict cycle into slots whose last
+       occupants had the opposite masks. The one under the branch must never
+       be selected, and the other must be selected once.

@@ -78,6 +78,7 @@ module dgf_issue_queue
   entry_mask_t [       DEPTH-1:0]            older_d;
 
   logic        [       DEPTH-1:0]            kill;
+  logic        [QUEUE_WRITES-1:0]            write_kill;
   logic        [QUEUE_WRITES-1:0][DEPTH-1:0] write_onehot;
   logic        [QUEUE_WRITES-1:0]            write_found;
 
@@ -175,9 +176,14 @@ module dgf_issue_queue
   brmask_t kill_mask;
   assign kill_mask = (branch.valid && branch.mispredict) ? brmask_t'(1) << branch.tag : '0;
 
+  // A micro-op written in the cycle of a mispredict is killed by its own branch mask. The free
+  // slot it lands in still holds the mask of its last occupant.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      kill[i] = flush.valid || |(uop_q[i].brmask & kill_mask);
+      kill[i] = valid_q[i] && (flush.valid || |(uop_q[i].brmask & kill_mask));
+    end
+    for (int w = 0; w < QUEUE_WRITES; w++) begin
+      write_kill[w] = flush.valid || |(write_uop[w].brmask & kill_mask);
     end
   end
 
@@ -288,7 +294,7 @@ module dgf_issue_queue
             uop_t u;
             u = trim(write_uop[w]);
             u.brmask = clear_tag(u.brmask, branch.valid, branch.tag);
-            valid_d[i] = 1'b1;
+            valid_d[i] = !write_kill[w];
             issued_d[i] = 1'b0;
             uop_d[i] = u;
             older_d[i] = valid_q;
@@ -417,28 +423,13 @@ module dgf_issue_queue
   logic [CountW-1:0] count_d;
   always_comb begin
     entry_mask_t staying;
-    entry_mask_t second_free;
-    logic first_killed;
-    logic second_killed;
-    logic [1:0] written;
     staying = valid_q & ~kill;
     for (int l = 0; l < SELECTS; l++) begin
       if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
     end
 
-    second_free = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if (!valid_q[i] && !write_onehot[0][i]) begin
-        second_free = '0;
-        second_free[i] = 1'b1;
-      end
-    end
-    first_killed = |(write_onehot[0] & kill);
-    second_killed = |(second_free & kill);
-    written[0] = write_valid[0] && !first_killed;
-    written[1] = write_valid[1] && !(write_valid[0] ? second_killed : first_killed);
-
-    count_d = CountW'(written[0]) + CountW'(written[1]);
+    count_d = '0;
+    for (int w = 0; w < QUEUE_WRITES; w++) count_d += CountW'(write_valid[w] && !write_kill[w]);
     for (int i = 0; i < DEPTH; i++) count_d += CountW'(staying[i]);
   end
 
