@@ -222,30 +222,19 @@ module dgf_issue_queue
     return next;
   endfunction
 
-  function automatic logic cancelled(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
-                                     cancel_t fc);
-    logic hit;
-    hit = 1'b0;
-    if (is_fp) begin
-      hit = fc.valid && fc.pdst == preg;
-    end else begin
-      for (int c = 0; c < INT_CANCELS; c++) hit |= ic[c].valid && ic[c].pdst == preg;
-    end
-    return hit;
-  endfunction
-
   // A single-cycle micro-op dropped in RF1 woke its dependents in the cycle
-  // before, on its own lane's port, so a resident source it woke is found by
-  // its port and age without comparing register numbers.
-  function automatic logic cancelled_resident(src_state_t current, preg_t preg, logic is_fp,
-                                              cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
+  // before, on its own lane's port, so a source it woke is found by its port
+  // and age without comparing register numbers. That age is AGE_EX in a
+  // resident entry and AGE_RF2 in one being written.
+  function automatic logic cancelled(src_state_t current, logic [1:0] woken_age, preg_t preg,
+                                     logic is_fp, cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
     logic hit;
     if (is_fp) begin
       hit = fc.valid && fc.pdst == preg;
     end else begin
       hit = ic[0].valid && ic[0].pdst == preg;
       for (int c = 1; c < INT_CANCELS; c++) begin
-        hit |= ic[c].valid && current.ready && current.age == AGE_EX &&
+        hit |= ic[c].valid && current.ready && current.age == woken_age &&
             current.port == PORT_W'(c - 1);
       end
     end
@@ -267,12 +256,12 @@ module dgf_issue_queue
         st = src_q[i][s];
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
-          st = wake_src(st, src_preg(uop_q[i], s), src_fp(uop_q[i], s), AGE_EX, int_wake, fp_wake);
-          if (cancelled_resident(
-                  src_q[i][s], src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel
-              )) begin
-            st.ready = 1'b0;
-          end
+          preg_t preg;
+          logic  is_fp;
+          preg = src_preg(uop_q[i], s);
+          is_fp = src_fp(uop_q[i], s);
+          st = wake_src(st, preg, is_fp, AGE_EX, int_wake, fp_wake);
+          if (cancelled(src_q[i][s], AGE_EX, preg, is_fp, int_cancel, fp_cancel)) st.ready = 1'b0;
         end
         src_d[i][s] = st;
       end
@@ -310,13 +299,14 @@ module dgf_issue_queue
               endcase
               st = '{ready: 1'b1, age: AGE_FILE, port: '0};
               if (src_needed(u, s)) begin
+                logic dropped;
                 st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
                 st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last,
                               fp_wake_last);
+                dropped =
+                    cancelled(st, AGE_RF2, src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel);
                 st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
-                if (cancelled(src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel)) begin
-                  st.ready = 1'b0;
-                end
+                if (dropped) st.ready = 1'b0;
               end
               src_d[i][s] = st;
             end
