@@ -115,9 +115,12 @@ A micro-op written in the cycle of a mispredict is checked against its own
 branch mask on the write port. It is not written when the mispredicted tag is
 set in that mask, and the occupancy reported to dispatch in the next cycle
 does not count it. The free slot it would use still holds the mask of its last
-occupant, which is never used for this check. Dispatch currently drops every
-micro-op in a mispredict cycle, so the check matters only when micro-ops older
-than the branch are dispatched in that cycle.
+occupant, which is never used for this check.
+
+In the core this case does not arise. Every micro-op in dispatch is younger
+than a branch that has reached WB, so it carries that branch's tag, and
+dispatch drops every micro-op in a mispredict cycle. The check keeps the queue
+correct if dispatch is changed to write in that cycle.
 
 .. list-table:: Unit tests of the issue queue kill
    :header-rows: 1
