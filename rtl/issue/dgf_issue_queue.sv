@@ -78,6 +78,7 @@ module dgf_issue_queue
   entry_mask_t [       DEPTH-1:0]            older_d;
 
   logic        [       DEPTH-1:0]            kill;
+  logic        [QUEUE_WRITES-1:0]            write_kill;
   logic        [QUEUE_WRITES-1:0][DEPTH-1:0] write_onehot;
   logic        [QUEUE_WRITES-1:0]            write_found;
 
@@ -175,9 +176,14 @@ module dgf_issue_queue
   brmask_t kill_mask;
   assign kill_mask = (branch.valid && branch.mispredict) ? brmask_t'(1) << branch.tag : '0;
 
+  // A micro-op written in the cycle of a mispredict is killed by its own branch mask. The free
+  // slot it lands in still holds the mask of its last occupant.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      kill[i] = flush.valid || |(uop_q[i].brmask & kill_mask);
+      kill[i] = valid_q[i] && (flush.valid || |(uop_q[i].brmask & kill_mask));
+    end
+    for (int w = 0; w < QUEUE_WRITES; w++) begin
+      write_kill[w] = flush.valid || |(write_uop[w].brmask & kill_mask);
     end
   end
 
@@ -216,30 +222,19 @@ module dgf_issue_queue
     return next;
   endfunction
 
-  function automatic logic cancelled(preg_t preg, logic is_fp, cancel_t [INT_CANCELS-1:0] ic,
-                                     cancel_t fc);
-    logic hit;
-    hit = 1'b0;
-    if (is_fp) begin
-      hit = fc.valid && fc.pdst == preg;
-    end else begin
-      for (int c = 0; c < INT_CANCELS; c++) hit |= ic[c].valid && ic[c].pdst == preg;
-    end
-    return hit;
-  endfunction
-
   // A single-cycle micro-op dropped in RF1 woke its dependents in the cycle
-  // before, on its own lane's port, so a resident source it woke is found by
-  // its port and age without comparing register numbers.
-  function automatic logic cancelled_resident(src_state_t current, preg_t preg, logic is_fp,
-                                              cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
+  // before, on its own lane's port, so a source it woke is found by its port
+  // and age without comparing register numbers. That age is AGE_EX in a
+  // resident entry and AGE_RF2 in one being written.
+  function automatic logic cancelled(src_state_t current, logic [1:0] woken_age, preg_t preg,
+                                     logic is_fp, cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
     logic hit;
     if (is_fp) begin
       hit = fc.valid && fc.pdst == preg;
     end else begin
       hit = ic[0].valid && ic[0].pdst == preg;
       for (int c = 1; c < INT_CANCELS; c++) begin
-        hit |= ic[c].valid && current.ready && current.age == AGE_EX &&
+        hit |= ic[c].valid && current.ready && current.age == woken_age &&
             current.port == PORT_W'(c - 1);
       end
     end
@@ -261,12 +256,12 @@ module dgf_issue_queue
         st = src_q[i][s];
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
-          st = wake_src(st, src_preg(uop_q[i], s), src_fp(uop_q[i], s), AGE_EX, int_wake, fp_wake);
-          if (cancelled_resident(
-                  src_q[i][s], src_preg(uop_q[i], s), src_fp(uop_q[i], s), int_cancel, fp_cancel
-              )) begin
-            st.ready = 1'b0;
-          end
+          preg_t preg;
+          logic  is_fp;
+          preg = src_preg(uop_q[i], s);
+          is_fp = src_fp(uop_q[i], s);
+          st = wake_src(st, preg, is_fp, AGE_EX, int_wake, fp_wake);
+          if (cancelled(src_q[i][s], AGE_EX, preg, is_fp, int_cancel, fp_cancel)) st.ready = 1'b0;
         end
         src_d[i][s] = st;
       end
@@ -288,7 +283,7 @@ module dgf_issue_queue
             uop_t u;
             u = trim(write_uop[w]);
             u.brmask = clear_tag(u.brmask, branch.valid, branch.tag);
-            valid_d[i] = 1'b1;
+            valid_d[i] = !write_kill[w];
             issued_d[i] = 1'b0;
             uop_d[i] = u;
             older_d[i] = valid_q;
@@ -304,13 +299,14 @@ module dgf_issue_queue
               endcase
               st = '{ready: 1'b1, age: AGE_FILE, port: '0};
               if (src_needed(u, s)) begin
+                logic dropped;
                 st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
                 st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last,
                               fp_wake_last);
+                dropped =
+                    cancelled(st, AGE_RF2, src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel);
                 st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
-                if (cancelled(src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel)) begin
-                  st.ready = 1'b0;
-                end
+                if (dropped) st.ready = 1'b0;
               end
               src_d[i][s] = st;
             end
@@ -417,28 +413,13 @@ module dgf_issue_queue
   logic [CountW-1:0] count_d;
   always_comb begin
     entry_mask_t staying;
-    entry_mask_t second_free;
-    logic first_killed;
-    logic second_killed;
-    logic [1:0] written;
     staying = valid_q & ~kill;
     for (int l = 0; l < SELECTS; l++) begin
       if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
     end
 
-    second_free = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if (!valid_q[i] && !write_onehot[0][i]) begin
-        second_free = '0;
-        second_free[i] = 1'b1;
-      end
-    end
-    first_killed = |(write_onehot[0] & kill);
-    second_killed = |(second_free & kill);
-    written[0] = write_valid[0] && !first_killed;
-    written[1] = write_valid[1] && !(write_valid[0] ? second_killed : first_killed);
-
-    count_d = CountW'(written[0]) + CountW'(written[1]);
+    count_d = '0;
+    for (int w = 0; w < QUEUE_WRITES; w++) count_d += CountW'(write_valid[w] && !write_kill[w]);
     for (int i = 0; i < DEPTH; i++) count_d += CountW'(staying[i]);
   end
 
