@@ -195,6 +195,24 @@ holds the eight ways, each a valid bit and the 28-bit physical tag
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A
   failed uncached write is dropped and recorded with kind 2.
 
+Page-table port
+~~~~~~~~~~~~~~~
+
+The D-cache holds one PTE read or A/D update for each of the two walkers,
+so both can have a read out at once. A read that misses allocates or joins
+an MSHR as a load does and waits outside the pipe for the refill. The other
+walker's reads meanwhile go on through the pipe, and a read of another
+line that misses takes an MSHR of its own. One walker read is in the pipe
+at a time, the walkers alternate when both can go, and both wait behind an
+atomic or LR/SC at the ROB head.
+
+The port is ready while either walker has no read out, and a walker sends
+no read before the answer to its previous one. Answers carry the walker's
+number (``resp_id``) and leave in the order the reads complete. A read that
+completes in the same cycle as the other walker's failed refill is
+answered first, and the failure (``resp_error``, data zero) in the next
+cycle.
+
 Address translation
 -------------------
 

@@ -22,7 +22,9 @@ module dgf_dcache_chk
 
     input logic ptw_req_valid,
     input logic ptw_req_ready,
+    input logic ptw_req_id,
     input logic ptw_resp_valid,
+    input logic ptw_resp_id,
 
     input logic req_valid,
     input logic req_ready,
@@ -109,14 +111,14 @@ module dgf_dcache_chk
     end
   end
 
-  // one answer per head and walker request
+  // one answer per head request, and per walker request of each walker
   logic head_out;
-  logic ptw_out;
+  logic [1:0] ptw_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       head_out <= 1'b0;
-      ptw_out  <= 1'b0;
+      ptw_out  <= '0;
     end else begin
       if (head_resp_valid) begin
         assert (head_out)
@@ -126,16 +128,23 @@ module dgf_dcache_chk
         end
       end
       if (ptw_resp_valid) begin
-        assert (ptw_out)
+        assert (ptw_out[ptw_resp_id])
         else begin
           failures++;
-          $error("%m: walker response with nothing sent");
+          $error("%m: walker %0d response with nothing sent", ptw_resp_id);
+        end
+      end
+      if (ptw_req_valid && ptw_req_ready) begin
+        assert (!ptw_out[ptw_req_id] || (ptw_resp_valid && (ptw_resp_id == ptw_req_id)))
+        else begin
+          failures++;
+          $error("%m: walker %0d sent a second read before its answer", ptw_req_id);
         end
       end
       if (head_valid && head_ready) head_out <= 1'b1;
       else if (head_resp_valid) head_out <= 1'b0;
-      if (ptw_req_valid && ptw_req_ready) ptw_out <= 1'b1;
-      else if (ptw_resp_valid) ptw_out <= 1'b0;
+      if (ptw_resp_valid) ptw_out[ptw_resp_id] <= 1'b0;
+      if (ptw_req_valid && ptw_req_ready) ptw_out[ptw_req_id] <= 1'b1;
     end
   end
 
@@ -146,6 +155,7 @@ module dgf_dcache_chk
   end
 
   cover property (@(posedge clk) disable iff (!rst_n) load_hit && store_done);
+  cover property (@(posedge clk) disable iff (!rst_n) ptw_resp_valid && (&ptw_out));
   cover property (@(posedge clk) disable iff (!rst_n) refill_valid && load_miss);
 
 endmodule

@@ -74,20 +74,28 @@ module dgf_dcache_head
     input  xlen_t     io_load_line_word
 );
 
-  // walker request
-  logic ptw_busy;
-  logic ptw_issued;
-  logic ptw_waiting;
-  mshr_id_t ptw_wait_mshr;
-  logic ptw_id_q;
-  logic ptw_update;
-  xlen_t ptw_expected;
-  logic [7:0] ptw_set_bits;
-  logic ptw_resp_valid_q;
-  xlen_t ptw_resp_data_q;
-  logic ptw_resp_error_q;
-  logic ptw_refilled;
-  logic ptw_failed;
+  // walker requests, one slot for each walker
+  localparam int Walkers = 2;
+
+  logic [Walkers-1:0] ptw_busy;
+  logic [Walkers-1:0] ptw_waiting;
+  mshr_id_t [Walkers-1:0] ptw_wait_mshr;
+  word_addr_t [Walkers-1:0] ptw_addr;
+  logic [Walkers-1:0] ptw_update;
+  xlen_t [Walkers-1:0] ptw_expected;
+  logic [Walkers-1:0][7:0] ptw_set_bits;
+  logic [Walkers-1:0] ptw_ready_slot;
+  logic [Walkers-1:0] ptw_refilled;
+  logic [Walkers-1:0] ptw_failed;
+  logic [Walkers-1:0] ptw_answer_pending;
+  logic [Walkers-1:0] ptw_answer_error;
+  logic ptw_data_pending;
+  xlen_t ptw_data_q;
+  logic ptw_in_pipe;
+  logic ptw_pipe_slot;
+  logic ptw_pick;
+  logic ptw_last;
+  logic ptw_answer_slot;
 
   // head request
   logic head_busy;
@@ -126,24 +134,26 @@ module dgf_dcache_head
   logic amo_carry;
   logic amo_carry_q;
 
-  assign ptw.req_ready = !walking && !ptw_busy;
+  // a walker sends its next read only after the answer to the last, so a free slot is
+  // always its own
+  assign ptw.req_ready = !walking && !(&ptw_busy);
   assign head_ready = !walking && !head_busy;
   assign head_is_amo = (head_op != AMO_LR) && (head_op != AMO_SC);
   assign head_can_issue = head_busy && !head_io && !head_issued && !head_waiting;
-  assign ptw_can_issue = ptw_busy && !ptw_issued && !ptw_waiting && !(head_busy && !head_io);
+  assign ptw_can_issue = !ptw_in_pipe && (|ptw_ready_slot) && !(head_busy && !head_io);
   assign head_issue_addr = io_load_addr[PADDR_W-1:3];
   assign head_writes = (head_op == AMO_SC) || head_second;
-  assign ptw_writes = ptw_update;
+  assign ptw_issue_addr = ptw_addr[ptw_pick];
+  assign ptw_writes = ptw_update[ptw_pick];
   assign io_load_pending = (io_load_state == IO_PENDING) && head_busy;
   assign io_load_size = head_size_q;
 
   always_ff @(posedge clk) begin
     if (ptw.req_valid && ptw.req_ready) begin
-      ptw_id_q <= ptw.req_id;
-      ptw_issue_addr <= ptw.req_paddr;
-      ptw_update <= ptw.req_update;
-      ptw_expected <= ptw.req_expected;
-      ptw_set_bits <= ptw.req_set_bits;
+      ptw_addr[ptw.req_id] <= ptw.req_paddr;
+      ptw_update[ptw.req_id] <= ptw.req_update;
+      ptw_expected[ptw.req_id] <= ptw.req_expected;
+      ptw_set_bits[ptw.req_id] <= ptw.req_set_bits;
     end
     if (head_valid && head_ready) begin
       head_io <= head_io_load;
@@ -156,14 +166,70 @@ module dgf_dcache_head
     end
   end
 
-  // state of both requests; a waiting request is never in the pipe
+  // walker slots; one walker read at a time is in the pipe, and a waiting one is not
+  always_comb begin
+    for (int w = 0; w < Walkers; w++) begin
+      ptw_ready_slot[w] = ptw_busy[w] && !ptw_waiting[w] && !ptw_answer_pending[w];
+      ptw_refilled[w] = ptw_waiting[w] && refill_valid && (refill_mshr == ptw_wait_mshr[w]);
+      ptw_failed[w] = ptw_refilled[w] && refill_error;
+    end
+  end
+
+  assign ptw_pick = ptw_ready_slot[!ptw_last] ? !ptw_last : ptw_last;
+
+  // the one answer with data goes before failures, so the data register is free by the
+  // next walker read to finish
+  assign ptw_answer_slot = ptw_data_pending ? ptw_pipe_slot : !ptw_answer_pending[0];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ptw_busy <= 1'b0;
-      ptw_issued <= 1'b0;
-      ptw_waiting <= 1'b0;
+      ptw_busy <= '0;
+      ptw_waiting <= '0;
       ptw_wait_mshr <= '0;
-      ptw_resp_valid_q <= 1'b0;
+      ptw_answer_pending <= '0;
+      ptw_answer_error <= '0;
+      ptw_data_pending <= 1'b0;
+      ptw_in_pipe <= 1'b0;
+      ptw_pipe_slot <= 1'b0;
+      ptw_last <= 1'b0;
+    end else begin
+      if (issued_ptw) begin
+        ptw_in_pipe <= 1'b1;
+        ptw_pipe_slot <= ptw_pick;
+        ptw_last <= ptw_pick;
+      end else if (replay_ptw) begin
+        ptw_in_pipe <= 1'b0;
+      end
+      if (wait_ptw) begin
+        ptw_waiting[ptw_pipe_slot]   <= 1'b1;
+        ptw_wait_mshr[ptw_pipe_slot] <= wait_mshr;
+      end
+      for (int w = 0; w < Walkers; w++) begin
+        if (ptw_refilled[w]) ptw_waiting[w] <= 1'b0;
+        if (ptw_failed[w]) begin
+          ptw_answer_pending[w] <= 1'b1;
+          ptw_answer_error[w]   <= 1'b1;
+        end
+      end
+      if (|ptw_answer_pending) begin
+        ptw_busy[ptw_answer_slot] <= 1'b0;
+        ptw_answer_pending[ptw_answer_slot] <= 1'b0;
+        ptw_data_pending <= 1'b0;
+      end
+      // a walker may send its next read in the cycle its answer leaves
+      if (ptw.req_valid && ptw.req_ready) ptw_busy[ptw.req_id] <= 1'b1;
+      if (done_ptw) begin
+        ptw_in_pipe <= 1'b0;
+        ptw_data_pending <= 1'b1;
+        ptw_answer_pending[ptw_pipe_slot] <= 1'b1;
+        ptw_answer_error[ptw_pipe_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // state of the head request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       head_busy <= 1'b0;
       head_issued <= 1'b0;
       head_waiting <= 1'b0;
@@ -172,29 +238,8 @@ module dgf_dcache_head
       io_load_state <= IO_IDLE;
       head_resp_valid <= 1'b0;
     end else begin
-      ptw_resp_valid_q <= 1'b0;
-      head_resp_valid  <= 1'b0;
+      head_resp_valid <= 1'b0;
 
-      // walker
-      if (ptw.req_valid && ptw.req_ready) ptw_busy <= 1'b1;
-      if (issued_ptw) ptw_issued <= 1'b1;
-      else if (replay_ptw) ptw_issued <= 1'b0;
-      if (wait_ptw) begin
-        ptw_waiting   <= 1'b1;
-        ptw_wait_mshr <= wait_mshr;
-      end
-      if (ptw_refilled) ptw_waiting <= 1'b0;
-      if (ptw_failed) begin
-        ptw_busy <= 1'b0;
-        ptw_resp_valid_q <= 1'b1;
-      end
-      if (done_ptw) begin
-        ptw_busy <= 1'b0;
-        ptw_issued <= 1'b0;
-        ptw_resp_valid_q <= 1'b1;
-      end
-
-      // head
       if (head_valid && head_ready) begin
         head_busy <= 1'b1;
         io_load_state <= head_io_load ? IO_PENDING : IO_IDLE;
@@ -261,25 +306,20 @@ module dgf_dcache_head
   assign head_write_ok = head_second || ((head_op == AMO_SC) && sc_success);
   assign head_write_mask = !head_word_q ? 8'hff : io_load_addr[2] ? 8'hf0 : 8'h0f;
   assign head_write_data = head_word_q ? {2{head_value[31:0]}} : head_value;
-  assign ptw_write_ok = ptw_update && (s3_word == ptw_expected);
-  assign ptw_write_data = {ptw_expected[XLEN-1:8], ptw_expected[7:0] | ptw_set_bits};
+  assign ptw_write_ok = ptw_update[ptw_pipe_slot] && (s3_word == ptw_expected[ptw_pipe_slot]);
+  assign ptw_write_data = {
+    ptw_expected[ptw_pipe_slot][XLEN-1:8],
+    ptw_expected[ptw_pipe_slot][7:0] | ptw_set_bits[ptw_pipe_slot]
+  };
 
   // responses; their enables come from registered state only
-  assign ptw_refilled = ptw_waiting && refill_valid && (refill_mshr == ptw_wait_mshr);
-  assign ptw_failed = ptw_refilled && refill_error;
   assign head_refilled = head_waiting && refill_valid && (refill_mshr == head_wait_mshr);
   assign head_failed = head_refilled && refill_error;
   assign head_first_done = done_head && head_is_amo && !head_second;
   assign head_done = done_head && !head_first_done;
 
   always_ff @(posedge clk) begin
-    if (done_ptw) begin
-      ptw_resp_data_q  <= s3_word;
-      ptw_resp_error_q <= 1'b0;
-    end else if (ptw_failed) begin
-      ptw_resp_data_q  <= '0;
-      ptw_resp_error_q <= 1'b1;
-    end
+    if (done_ptw) ptw_data_q <= s3_word;
     if (head_first_done) begin
       head_old_value <= lr_value;
     end
@@ -299,10 +339,10 @@ module dgf_dcache_head
     end
   end
 
-  assign ptw.resp_valid = ptw_resp_valid_q;
-  assign ptw.resp_id = ptw_id_q;
-  assign ptw.resp_data = ptw_resp_data_q;
-  assign ptw.resp_error = ptw_resp_error_q;
+  assign ptw.resp_valid = |ptw_answer_pending;
+  assign ptw.resp_id = ptw_answer_slot;
+  assign ptw.resp_data = ptw_answer_error[ptw_answer_slot] ? '0 : ptw_data_q;
+  assign ptw.resp_error = ptw_answer_error[ptw_answer_slot];
 
   // reservation: set by lr, ended by sc, a trap and eviction of the line
   always_ff @(posedge clk) begin

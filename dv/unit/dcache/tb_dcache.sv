@@ -313,8 +313,7 @@ module tb_dcache;
       end else begin
         store.word = pick_word(chance(500));
       end
-      if (!uncached && (loads_on_word(store.word) || (walk.busy && walk.word == store.word)))
-        return;
+      if (!uncached && (loads_on_word(store.word) || walk_on_word(store.word, 1'b0))) return;
       store.id = next_store_id;
       store.data = {$urandom, $urandom};
       store.mask = (uncached || chance(500)) ? 8'(((1 << (1 << size)) - 1) << offset) :
@@ -460,8 +459,9 @@ module tb_dcache;
       end
       if (store_pending(
               word
-          ) || (head.busy && !head.io && head.word == word) ||
-              (walk.busy && walk.update && walk.word == word)) begin
+          ) || (head.busy && !head.io && head.word == word) || walk_on_word(
+              word, 1'b1
+          )) begin
         retry.push_back(word);
       end else begin
         lsu.load_valid = 1'b1;
@@ -562,7 +562,7 @@ module tb_dcache;
     end
     if (!head.busy && !head_wanted && !quiet && chance(20)) head_wanted = 1'b1;
     if (head_wanted && !head.busy && !cleaning && stores.size() == 0 && !lsu.store_valid &&
-        !walk.busy) begin
+        !walks_busy()) begin
       logic [63:0] old_word;
       logic [63:0] old_value;
       logic [63:0] operand = {$urandom, $urandom};
@@ -626,59 +626,84 @@ module tb_dcache;
     end
   endtask
 
-  // walker: pte reads and a/d updates
+  // walkers: pte reads and a/d updates, one read at a time from each of the two
   typedef struct {
     bit busy;
-    bit taken;
     bit update;
     word_t word;
     logic [63:0] expected;
     logic [7:0] set_bits;
   } walk_t;
 
-  walk_t walk;
+  walk_t walk[2];
+  bit walk_taken;
   int walks = 0;
+  // answers given while the other walker's read was out
+  int walks_overlapped = 0;
+
+  function automatic bit walk_on_word(word_t word, bit updates_only);
+    foreach (walk[w]) begin
+      if (walk[w].busy && walk[w].word == word && (walk[w].update || !updates_only)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit walks_busy();
+    return walk[0].busy || walk[1].busy;
+  endfunction
 
   task automatic ptw_port();
-    if (walk.taken) begin
-      walk.taken = 1'b0;
+    if (walk_taken) begin
+      walk_taken = 1'b0;
       ptw.req_valid = 1'b0;
     end
     if (ptw.resp_valid) begin
-      logic [63:0] value = expected_word(walk.word);
-      if (!walk.busy) begin
-        fail("walker response with nothing sent");
+      int w = int'(ptw.resp_id);
+      logic [63:0] value = expected_word(walk[w].word);
+      if (!walk[w].busy) begin
+        fail($sformatf("walker %0d response with nothing sent", w));
       end else if (ptw.resp_error) begin
-        if (!fill_errors.exists(walk.word[PADDR_W-1:6])) fail("walk faulted on a good line");
+        if (!fill_errors.exists(walk[w].word[PADDR_W-1:6])) fail("walk faulted on a good line");
       end else begin
         walks++;
+        if (walk[1-w].busy && !(ptw.req_valid && ptw.req_id == 1'(1 - w))) walks_overlapped++;
         if (ptw.resp_data !== value) begin
           fail($sformatf(
-               "pte read of %h returned %h expected %h", {walk.word, 3'd0}, ptw.resp_data, value));
+               "pte read of %h returned %h expected %h", {walk[w].word, 3'd0}, ptw.resp_data, value
+               ));
         end
-        if (walk.update && value == walk.expected) begin
-          reference[walk.word] = {walk.expected[63:8], walk.expected[7:0] | walk.set_bits};
+        if (walk[w].update && value == walk[w].expected) begin
+          reference[walk[w].word] = {
+            walk[w].expected[63:8], walk[w].expected[7:0] | walk[w].set_bits
+          };
         end
       end
-      walk.busy = 1'b0;
+      walk[w].busy = 1'b0;
     end
-    if (!walk.busy && !quiet && !cleaning && chance(20)) begin
+    if (!ptw.req_valid && !quiet && !cleaning && chance(40)) begin
+      int w = chance(500) ? 1 : 0;
       word_t word = pick_word(chance(500));
-      if (!store_pending(word) && !(head.busy && head.word == word) && !loads_on_word(word)) begin
-        walk.busy = 1'b1;
-        walk.word = word;
-        walk.update = chance(500);
-        walk.expected = chance(800) ? expected_word(word) : {$urandom, $urandom};
-        walk.set_bits = 8'($urandom) | 8'h40;
+      if (!walk[w].busy && !store_pending(
+              word
+          ) && !(head.busy && head.word == word) && !loads_on_word(
+              word
+          ) && !walk_on_word(
+              word, 1'b0
+          )) begin
+        walk[w].busy = 1'b1;
+        walk[w].word = word;
+        walk[w].update = chance(500);
+        walk[w].expected = chance(800) ? expected_word(word) : {$urandom, $urandom};
+        walk[w].set_bits = 8'($urandom) | 8'h40;
         ptw.req_valid = 1'b1;
-        ptw.req_id = 1'($urandom);
+        ptw.req_id = 1'(w);
         ptw.req_paddr = word;
-        ptw.req_update = walk.update;
-        ptw.req_expected = walk.expected;
-        ptw.req_set_bits = walk.set_bits;
+        ptw.req_update = walk[w].update;
+        ptw.req_expected = walk[w].expected;
+        ptw.req_set_bits = walk[w].set_bits;
       end
     end
-    if (ptw.req_valid && ptw.req_ready) walk.taken = 1'b1;
+    if (ptw.req_valid && ptw.req_ready) walk_taken = 1'b1;
   endtask
 
   // fence.i clean: every dirty line must reach the l2
@@ -722,7 +747,7 @@ module tb_dcache;
       end
       return;
     end
-    if (!cleaning && quiet && stores.size() == 0 && !head.busy && !walk.busy &&
+    if (!cleaning && quiet && stores.size() == 0 && !head.busy && !walks_busy() &&
         waiting.size() == 0 && chance(
             20
         )) begin
@@ -751,8 +776,9 @@ module tb_dcache;
     head.busy = 1'b0;
     head.taken = 1'b0;
     head_wanted = 1'b0;
-    walk.busy = 1'b0;
-    walk.taken = 1'b0;
+    walk[0].busy = 1'b0;
+    walk[1].busy = 1'b0;
+    walk_taken = 1'b0;
     cleaning = 1'b0;
     clean_release = 1'b0;
     clean_hold = 0;
@@ -1076,7 +1102,8 @@ module tb_dcache;
       if (stores.size() != 0) fail($sformatf("%0d stores never done", stores.size()));
       if (waiting.size() != 0) fail($sformatf("%0d loads never refilled", waiting.size()));
       if (head.busy) fail("head request never answered");
-      if (walk.busy) fail("walker request never answered");
+      if (walks_busy()) fail("walker request never answered");
+      if (walks_overlapped == 0) fail("no walker read was answered while the other's was out");
       foreach (device_expected[word]) begin
         if (device[word] !== device_expected[word]) fail($sformatf("device word %0d wrong", word));
       end
@@ -1088,9 +1115,9 @@ module tb_dcache;
         fail("too little traffic");
       end
       $display(
-          "tb_dcache: loads %0d hit %0d missed %0d nacked %0d faulted, stores %0d done %0d dropped, %0d atomics, %0d walks, %0d cleans",
+          "tb_dcache: loads %0d hit %0d missed %0d nacked %0d faulted, stores %0d done %0d dropped, %0d atomics, %0d walks (%0d beside the other walker's), %0d cleans",
           loads_hit, loads_missed, loads_nacked, loads_faulted, stores_done, stores_dropped,
-          atomics, walks, cleans);
+          atomics, walks, walks_overlapped, cleans);
       if (dut.dcache_checker.failures != 0) begin
         fail($sformatf("%0d checker assertions failed", dut.dcache_checker.failures));
       end
