@@ -461,7 +461,8 @@ Tables
 
 The load's pc reaches the D-cache as bits 9:2 with the load in AG
 (``load_pc_hash``). A load that replays from the load queue carries zero in
-its place. Stores have no pc and train the stream table only. The page tags
+its place, so a load with a hash of zero trains the stream table only, as
+a store does. Stores have no pc. The page tags
 are short, so two pages can share an entry. This costs only accuracy,
 because targets are always formed in the page of the current access.
 

@@ -34,5 +34,7 @@ bind dgf_dcache dgf_dcache_chk dcache_checker (
     .drain_tail     (drain.tail),
     .drain_issue    (drain_issue),
     .clean_request  (fence.dcache_clean_request),
-    .clean_done     (fence.dcache_clean_done)
+    .clean_done     (fence.dcache_clean_done),
+    .stride_write   (prefetch.train_valid_q && prefetch.train_stride_q),
+    .stride_pc_hash (prefetch.train_pc_q)
 );

@@ -43,7 +43,10 @@ module dgf_dcache_chk
     input logic [2:0] drain_issue,
 
     input logic clean_request,
-    input logic clean_done
+    input logic clean_done,
+
+    input logic stride_write,
+    input logic [7:0] stride_pc_hash
 );
 
   // failed checks, read by the testbench before it reports a pass; the clocked checks
@@ -147,6 +150,14 @@ module dgf_dcache_chk
       if (ptw_req_valid && ptw_req_ready) ptw_out[ptw_req_id] <= 1'b1;
     end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stride_write |-> (stride_pc_hash != '0))
+  else begin
+    failures++;
+    $error("%m: a load without a pc hash trained the stride table");
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) stride_write);
 
   assert property (@(posedge clk) disable iff (!rst_n) clean_done |-> clean_request)
   else begin

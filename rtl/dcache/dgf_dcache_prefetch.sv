@@ -68,7 +68,7 @@ module dgf_dcache_prefetch
 
   // training register
   logic train_valid_q;
-  logic train_load_q;
+  logic train_stride_q;
   logic [7:0] train_pc_q;
   logic [PageWidth-1:0] train_page_q;
   line_index_t train_index_q;
@@ -83,8 +83,10 @@ module dgf_dcache_prefetch
 
   always_ff @(posedge clk) begin
     if (train_load || train_store) begin
-      train_load_q  <= train_load;
       train_pc_q    <= train_pc_hash;
+      // a replayed load arrives with a zero hash, so zero trains the stream table alone rather
+      // than every replay landing in stride entry 0
+      train_stride_q <= train_load && (train_pc_hash != '0);
       train_page_q  <= train_line[PADDR_W-1:PAGE_OFFSET_W];
       train_index_q <= train_line[PAGE_OFFSET_W-1:LINE_OFFSET_W];
     end
@@ -125,12 +127,12 @@ module dgf_dcache_prefetch
     end
   end
 
-  assign stride_ready = train_load_q && (stride_new.confidence >= PfStrideConfidence);
+  assign stride_ready = train_stride_q && (stride_new.confidence >= PfStrideConfidence);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < PfStrideEntries; e++) stride_table[e].valid <= 1'b0;
-    end else if (train_valid_q && train_load_q) begin
+    end else if (train_valid_q && train_stride_q) begin
       stride_table[stride_slot] <= stride_new;
     end
   end

@@ -467,7 +467,8 @@ module tb_dcache;
         lsu.load_valid = 1'b1;
         lsu.load_index = {word[11:3], 3'd0};
         lsu.load_id = '0;
-        lsu.load_pc_hash = '0;
+        // a zero hash stands for a replayed load
+        lsu.load_pc_hash = chance(300) ? 8'd0 : 8'($urandom_range(1, 255));
         dc1.valid = 1'b1;
         dc1.word = word;
         dc1.expected = expected_word(word);
