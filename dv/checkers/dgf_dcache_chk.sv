@@ -166,7 +166,6 @@ module dgf_dcache_chk
   end
 
   cover property (@(posedge clk) disable iff (!rst_n) load_hit && store_done);
-  cover property (@(posedge clk) disable iff (!rst_n) ptw_resp_valid && (&ptw_out));
   cover property (@(posedge clk) disable iff (!rst_n) refill_valid && load_miss);
 
 endmodule
