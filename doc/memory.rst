@@ -561,6 +561,26 @@ prefetched lines, and demand misses that joined a prefetch's MSHR.
 L2 bandwidth
 ------------
 
+A line miss takes one two-cycle lookup in the L2 pipe. The lookup writes
+the new line's tag as valid at once, because the MSHR keeps every request
+for the line out of the pipe until the fill is complete, so the fill needs
+no lookup of its own. The last beat of a demand fill is written to its bank
+while the other three banks read the first three beats, and the line goes
+to the requester in the next cycle.
+
+That cycle is lost when the requester had a line answer less than four
+cycles before, when the pipe answers the same requester then, or when the
+banks are busy. The beat is then written alone and the answer follows from
+all four banks in a later cycle in which the pipe neither answers nor uses
+the banks. A read hit that would answer a requester less than four cycles
+after its last line answer is refused and offered again. Only a fill that
+returned an error goes through the pipe, to clear its tag and answer with
+the error.
+
+The L2 keeps up to six AXI write-backs outstanding (write IDs 0 to 5),
+each until its write response, behind one write-back buffer that holds a
+victim from its bank read until its last beat is sent.
+
 The L2's own testbench measures the AXI data channels with 40 cycles of
 memory latency, no back-pressure and no errors (test ``l2_bandwidth``).
 The I-cache port keeps both of its misses open and the D-cache port all ten
@@ -579,20 +599,21 @@ L2 dirty. Each phase is measured over its last 5,000 cycles.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 11.66
+     - 14.37
      - 0
-     - 14
-     - 11.0 of reads
+     - 15
+     - 13.5 of reads
    * - Reads and write-backs
-     - 5.81
-     - 5.18
-     - 8
-     - 10.5 of reads and writes
+     - 8.29
+     - 6.82
+     - 13
+     - 14.0 of reads and writes
 
-The L2 pipe takes two cycles for each lookup, and each line miss takes two
-lookups (the request and the fill), so the pipe allows at most one line
-every four cycles, which is 16 bytes a cycle only with no idle cycle. Where
-the remaining cycles go has not been traced.
+In the reads-only phase most of the remaining loss is in the banks. About
+half of the fill answers miss their cycle, and each late answer reads all
+four banks in a cycle in which no beat can be written, so the read channel
+waits. The D-cache's demand lines are the ones that collide, because its
+answers must be four cycles apart.
 
 Protocol models
 ---------------

@@ -168,6 +168,21 @@ module dgf_l2
   logic [L2Ports-1:0][2:0] line_gap;
   logic [L2Ports-1:0][2:0] line_gap_next;
   logic [L2Ports-1:0] gap_ok;
+  logic [L2Ports-1:0] gap_clear;
+  logic fill_answer;
+  logic fill_now;
+  logic [L2_MSHRS-1:0] late_ready;
+  l2_mshr_id_t late_pick;
+  logic late_port;
+  logic late_inject;
+  logic lookup_line_any;
+  logic lookup_line_to;
+  logic [L2Ports-1:0] lookup_line_port;
+  logic fill_conflict;
+  logic fill_resp_valid_q;
+  logic fill_resp_port_q;
+  logic [L2_REQ_ID_W-1:0] fill_resp_id_q;
+  beat_t fill_beat_q;
   logic [L2_MSHRS-1:0] fill_ready;
   logic fill_any;
   l2_mshr_id_t fill_id;
@@ -178,11 +193,12 @@ module dgf_l2
 
   always_comb begin
     for (int p = 0; p < L2Ports; p++) begin
-      port_eligible[p] = port_valid[p] && (gap_ok[p] || (port_kind[p] != MEM_READ_LINE)) &&
-          !(ready_q && (ready_port_q == 1'(p)));
+      port_eligible[p] = port_valid[p] && !(ready_q && (ready_port_q == 1'(p)));
     end
     for (int m = 0; m < L2_MSHRS; m++) begin
-      fill_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && (mshr_prefetch[m] || gap_ok[mshr_port[m]]);
+      fill_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && mshr_error[m] &&
+          (mshr_prefetch[m] || gap_ok[mshr_port[m]]);
+      late_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && !mshr_error[m];
     end
   end
 
@@ -221,6 +237,7 @@ module dgf_l2
   l2_way_t hit_way;
   l2_way_t pointer_way_q;
   logic victim_ok;
+  logic hit_gap_ok;
   l2_way_t victim_way;
   l2_way_t victim_pointer;
   logic victim_dirty;
@@ -298,6 +315,7 @@ module dgf_l2
     // no miss register is freed or taken between the start and the lookup
     if (start_port) begin
       may_allocate <= mshr_free_any && (prefetch_room_q || (port_kind[pick_port] != MEM_PREFETCH));
+      hit_gap_ok <= gap_ok[pick_port];
       mshr_match <= mshr_match_next;
       slot_match <= slot_match_next;
       victim_ok <= !(&reserved_next);
@@ -356,9 +374,16 @@ module dgf_l2
   mem_kind_e respond_kind;
   logic respond_error;
 
-  assign lookup  = (pipe_state == PIPE_LOOKUP);
+  assign lookup = (pipe_state == PIPE_LOOKUP);
+  // a lookup that may answer with a line, and to which requester
+  assign lookup_line_any = lookup && ((op_kind == OP_FILL) || (op_kind_q == MEM_READ_LINE));
+  assign lookup_line_to = (op_kind == OP_FILL) ? mshr_port[op_mshr] : op_port;
   assign wb_room = !wb_busy && slot_free_any;
-  assign do_fill = lookup && (op_kind == OP_FILL);
+  // a fill answer made as this lookup started is not in the gap it was started with, so a line
+  // answer to the same requester waits for a later lookup
+  assign fill_conflict = (fill_resp_valid_q && (fill_resp_port_q == lookup_line_to)) ||
+      (hold_valid_q && (hold_kind_q == MEM_READ_LINE) && (hold_port_q == lookup_line_to));
+  assign do_fill = lookup && (op_kind == OP_FILL) && !fill_conflict;
 
   always_comb begin
     accept = 1'b0;
@@ -374,8 +399,8 @@ module dgf_l2
         MEM_READ_LINE, MEM_PREFETCH:
         if (!mshr_match && !slot_match) begin
           if (hit) begin
-            accept   = 1'b1;
-            read_hit = 1'b1;
+            accept   = (hit_gap_ok && !fill_conflict) || (op_req_kind == MEM_PREFETCH);
+            read_hit = accept;
           end else if (may_allocate && victim_ok && (!victim_dirty || wb_room)) begin
             accept = 1'b1;
             read_miss = 1'b1;
@@ -439,17 +464,22 @@ module dgf_l2
   end
 
   // tag port: the walk, the lookup read and its write back
+  // the write data assumes the lookup goes ahead and only the write enable waits for the
+  // decision, which keeps the accept logic off the wide data path. a miss makes the new line's
+  // tag valid at once, because its miss register keeps every request for the line away until
+  // the fill has written the banks
   always_comb begin
     tag_wdata = tag_rdata;
-    if (do_fill) begin
+    if (op_kind == OP_FILL) begin
       tag_wdata[mshr_way[op_mshr]] = '{valid: !mshr_error[op_mshr], dirty: 1'b0, tag: op_tag};
-    end else if (read_miss) begin
-      tag_wdata[victim_way].valid = 1'b0;
-      tag_wdata[victim_way].dirty = 1'b0;
-    end else if (write_hit) begin
+    end else if (hit) begin
       tag_wdata[hit_way].dirty = 1'b1;
-    end else if (write_miss) begin
-      tag_wdata[victim_way] = '{valid: 1'b1, dirty: 1'b1, tag: op_tag};
+    end else begin
+      tag_wdata[victim_way] = '{
+          valid: 1'b1,
+          dirty: (op_req_kind == MEM_WRITE_LINE),
+          tag: op_tag
+      };
     end
     tag_en   = 1'b0;
     tag_we   = 1'b0;
@@ -471,7 +501,8 @@ module dgf_l2
 
   // banks: the pipe first, fill beats in the other cycles
   localparam int BeatPlaceWidth = SetWidth + L2WayWidth + BeatWidth;
-  localparam int ReadEntryWidth = AXI_ID_W + AXI_DATA_W + 1 + BeatPlaceWidth;
+  localparam int BeatOwnerWidth = 3 + L2_REQ_ID_W;
+  localparam int ReadEntryWidth = AXI_ID_W + AXI_DATA_W + 1 + BeatOwnerWidth + BeatPlaceWidth;
 
   logic [ReadEntryWidth-1:0] read_push_data;
   logic [ReadEntryWidth-1:0] read_pop_data;
@@ -486,6 +517,11 @@ module dgf_l2
   logic beat_error;
   logic beat_uncached;
   l2_mshr_id_t beat_mshr;
+  logic beat_line_error;
+  logic beat_prefetch;
+  logic beat_port;
+  logic [L2_REQ_ID_W-1:0] beat_req_id;
+  logic beat_last;
   logic banks_free;
   logic pipe_banks;
   logic write_now;
@@ -493,39 +529,91 @@ module dgf_l2
   logic bank_write_q;
   logic [SetWidth+L2WayWidth-1:0] bank_index_q;
 
-  // a beat's place in the banks is found as it arrives, beats of one id being in order
+  // the fill's place in the banks and its requester are looked up as each beat arrives, beats
+  // of one id being in order, so the pop side needs no search of the miss registers. the
+  // error bit gathers the errors of the line's beats so far
   assign arrive_mshr = axi.rid[L2MshrWidth-1:0];
   assign read_push_data = {
     axi.rid,
     axi.rdata,
     (axi.rresp != AXI_RESP_OKAY),
+    mshr_error[arrive_mshr] || (axi.rresp != AXI_RESP_OKAY),
+    mshr_prefetch[arrive_mshr],
+    mshr_port[arrive_mshr],
+    mshr_req_id[arrive_mshr],
     set_of(mshr_line[arrive_mshr]),
     mshr_way[arrive_mshr],
     mshr_beat[arrive_mshr]
   };
-  assign {beat_id, beat_data, beat_error, beat_index, beat_number} = read_pop_data;
+  assign {
+    beat_id,
+    beat_data,
+    beat_error,
+    beat_line_error,
+    beat_prefetch,
+    beat_port,
+    beat_req_id,
+    beat_index,
+    beat_number
+  } = read_pop_data;
   assign beat_uncached = (beat_id == AXI_UNCACHED_ID);
   assign beat_mshr = beat_id[L2MshrWidth-1:0];
+  assign beat_last = (beat_number == BeatWidth'(BEATS_PER_LINE - 1));
   // the banks are read or written the cycle after the lookup decides, from registers
   assign banks_free = !bank_valid_q;
-  assign read_pop = read_pop_valid && (beat_uncached ? uc_response_go : banks_free);
   assign write_now = write_hit || (write_miss && !victim_dirty);
   assign pipe_banks = (do_fill && respond_banks && respond) || (read_hit && respond_banks) ||
       evict || write_now;
+
+  // the last beat of a good demand fill answers its requester in a cycle of its own: it is
+  // written while the other banks read the first three beats, and the pipe starts nothing
+  // then. the tag was made valid by the miss, so the fill needs no lookup
+  assign fill_answer = read_pop_valid && !beat_uncached && beat_last && !beat_prefetch &&
+      !beat_line_error;
+  assign lookup_line_port[0] = lookup_line_any && !lookup_line_to;
+  assign lookup_line_port[1] = lookup_line_any && lookup_line_to;
+  assign fill_now = fill_answer && banks_free && gap_clear[beat_port] &&
+      !lookup_line_port[beat_port] && !(hold_valid_q && (hold_port_q == beat_port));
+  assign read_pop = read_pop_valid && (beat_uncached ? uc_response_go : banks_free);
+
+  // a fill answer that missed its cycle waits in the miss register and goes out as the pipe
+  // would answer a hit, in a cycle in which the pipe neither answers nor uses the banks next
+  always_comb begin
+    late_pick = '0;
+    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
+      if (late_ready[m]) late_pick = l2_mshr_id_t'(m);
+    end
+  end
+
+  assign late_port = mshr_port[late_pick];
+  assign late_inject = (|late_ready) && !walking && !respond && !pipe_banks &&
+      (pipe_state != PIPE_WRITE) && !fill_answer && (line_gap[late_port] <= 3'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_valid_q <= 1'b0;
       bank_write_q <= 1'b0;
+      fill_resp_valid_q <= 1'b0;
     end else begin
-      bank_valid_q <= pipe_banks || (pipe_state == PIPE_WRITE);
+      bank_valid_q <= pipe_banks || (pipe_state == PIPE_WRITE) || late_inject;
       bank_write_q <= write_now || (pipe_state == PIPE_WRITE);
+      fill_resp_valid_q <= fill_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_now) begin
+      fill_resp_port_q <= beat_port;
+      fill_resp_id_q <= beat_req_id;
+      fill_beat_q <= beat_data;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_state == PIPE_WRITE) begin
       bank_index_q <= {op_set, pending_way};
+    end else if (late_inject) begin
+      bank_index_q <= {set_of(mshr_line[late_pick]), mshr_way[late_pick]};
     end else if (do_fill) begin
       bank_index_q <= {op_set, mshr_way[op_mshr]};
     end else if (hit) begin
@@ -536,16 +624,18 @@ module dgf_l2
   end
 
   // a bank's address and data follow the fill beat whenever the pipe leaves the bank alone and
-  // the beat is for it, and only the enable waits for the beat's turn; this keeps the beat
-  // buffer's decode off the wide fan-out to the macros
+  // the beat is for it, or is a last beat that may read the line back, and only the enable
+  // waits for the beat's turn; this keeps the beat buffer's decode off the wide fan-out to the
+  // macros
   always_comb begin
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
-      bank_en[b] = bank_valid_q || (read_pop && !beat_uncached && (beat_number == BeatWidth'(b)));
+      bank_en[b] = bank_valid_q || fill_now ||
+          (read_pop && !beat_uncached && (beat_number == BeatWidth'(b)));
       bank_we[b] = bank_write_q;
       bank_addr[b] = bank_index_q;
       bank_wdata[b] = dcache.req_data[b*AXI_DATA_W+:AXI_DATA_W];
-      if (!bank_valid_q && (beat_number == BeatWidth'(b))) begin
-        bank_we[b] = 1'b1;
+      if (!bank_valid_q && ((beat_number == BeatWidth'(b)) || beat_last)) begin
+        bank_we[b] = (beat_number == BeatWidth'(b));
         bank_addr[b] = beat_index;
         bank_wdata[b] = beat_data;
       end
@@ -649,11 +739,16 @@ module dgf_l2
       if (ar_take && !ar_take_uncached) begin
         mshr_state[ar_mshr] <= L2_MSHR_WAIT;
       end
-      if (read_pop && !beat_uncached && (beat_number == BeatWidth'(BEATS_PER_LINE - 1))) begin
-        mshr_state[beat_mshr] <= L2_MSHR_FILLED;
+      // only a failed fill goes through the pipe, to drop its tag and answer with the error
+      if (read_pop && !beat_uncached && beat_last) begin
+        mshr_state[beat_mshr] <= (beat_line_error || (fill_answer && !fill_now)) ? L2_MSHR_FILLED :
+            L2_MSHR_FREE;
       end
       if (do_fill) begin
         mshr_state[op_mshr] <= L2_MSHR_FREE;
+      end
+      if (late_inject) begin
+        mshr_state[late_pick] <= L2_MSHR_FREE;
       end
     end
   end
@@ -779,7 +874,8 @@ module dgf_l2
   // ready, and an uncached read's in any cycle its requester is not answered from the
   // pipe. fill beats leave the banks alone while a line waits in the read data
   assign uc_response_go = read_pop_valid && beat_uncached &&
-      !(resp_valid_q && (resp_port_q == uc_read_port));
+      !(resp_valid_q && (resp_port_q == uc_read_port)) &&
+      !(fill_resp_valid_q && (fill_resp_port_q == uc_read_port));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -787,12 +883,14 @@ module dgf_l2
       resp_valid_q <= 1'b0;
       line_gap <= '0;
       gap_ok <= '1;
+      gap_clear <= '1;
     end else begin
-      hold_valid_q <= respond;
+      hold_valid_q <= respond || late_inject;
       resp_valid_q <= hold_valid_q;
       line_gap <= line_gap_next;
       for (int p = 0; p < L2Ports; p++) begin
         gap_ok[p] <= (line_gap_next[p] <= 3'(LineResponseGap - 2));
+        gap_clear[p] <= (line_gap_next[p] == '0);
       end
     end
   end
@@ -804,6 +902,13 @@ module dgf_l2
     if (respond && (respond_kind == MEM_READ_LINE)) begin
       line_gap_next[do_fill?mshr_port[op_mshr] : op_port] = 3'(LineResponseGap);
     end
+    // a fill answer is seen a cycle after it is made, a pipe answer two cycles after
+    if (fill_now) begin
+      line_gap_next[beat_port] = 3'(LineResponseGap - 1);
+    end
+    if (late_inject) begin
+      line_gap_next[late_port] = 3'(LineResponseGap);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -812,6 +917,11 @@ module dgf_l2
       hold_kind_q  <= respond_kind;
       hold_id_q    <= do_fill ? mshr_req_id[op_mshr] : op_id;
       hold_error_q <= respond_error;
+    end else if (late_inject) begin
+      hold_port_q  <= late_port;
+      hold_kind_q  <= MEM_READ_LINE;
+      hold_id_q    <= mshr_req_id[late_pick];
+      hold_error_q <= 1'b0;
     end
     resp_port_q  <= hold_port_q;
     resp_kind_q  <= hold_kind_q;
@@ -824,6 +934,7 @@ module dgf_l2
   logic [L2Ports-1:0][L2_REQ_ID_W-1:0] out_id;
   logic [L2Ports-1:0] out_error;
   logic [L2Ports-1:0][LINE_BYTES*8-1:0] out_data;
+  logic [LINE_BYTES*8-1:0] fill_line;
 
   always_comb begin
     out_valid = '0;
@@ -839,9 +950,19 @@ module dgf_l2
       out_id[resp_port_q] = resp_id_q;
       out_error[resp_port_q] = resp_error_q;
     end
-    // the i-cache makes no uncached reads, so only the d-cache's data can come from a beat
-    out_data[0] = bank_rdata;
-    out_data[1] = (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{beat_data}};
+    if (fill_resp_valid_q) begin
+      out_valid[fill_resp_port_q] = 1'b1;
+      out_kind[fill_resp_port_q] = MEM_READ_LINE;
+      out_id[fill_resp_port_q] = fill_resp_id_q;
+      out_error[fill_resp_port_q] = 1'b0;
+    end
+    // the last beat of a fill answer was written as the other banks were read, so it comes
+    // from its register. the i-cache makes no uncached reads, so only the d-cache's data can
+    // come from a beat
+    fill_line = {fill_beat_q, bank_rdata[BEATS_PER_LINE-2:0]};
+    out_data[0] = (fill_resp_valid_q && !fill_resp_port_q) ? fill_line : bank_rdata;
+    out_data[1] = (fill_resp_valid_q && fill_resp_port_q) ? fill_line :
+        (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{beat_data}};
   end
 
   assign icache.resp_valid = out_valid[0];

@@ -5,8 +5,8 @@ package dgf_l2_pkg;
   localparam int L2WayWidth = 3;
   localparam int L2Ports = 2;
   localparam int L2MshrWidth = 4;
-  localparam int WritebackSlots = 4;
-  localparam int WritebackSlotWidth = 2;
+  localparam int WritebackSlots = 6;
+  localparam int WritebackSlotWidth = 3;
   localparam int BeatWidth = 2;
   localparam int ReadBufferDepth = 2;
 

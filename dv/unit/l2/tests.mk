@@ -14,5 +14,5 @@ $(eval $(call sim_test,l2_macros,$(L2_MACRO_TB),tb_l2,4,\
 
 # back-to-back line misses from both ports at 40 cycles of memory latency, reads alone and then
 # mixed with write-backs; each phase must reach its bound in bytes a cycle on AXI
-$(eval $(call sim_test,l2_bandwidth,$(L2_TB),tb_l2,5,+bandwidth +mem_latency=40 +read_bound=11.0 \
-  +mixed_bound=10.5))
+$(eval $(call sim_test,l2_bandwidth,$(L2_TB),tb_l2,5,+bandwidth +mem_latency=40 +read_bound=13.5 \
+  +mixed_bound=14.0))
