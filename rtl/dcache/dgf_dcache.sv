@@ -721,7 +721,7 @@ module dgf_dcache
       .io_load_taken    (request_take && (request_source == REQUEST_IO_LOAD)),
       .io_load_done     (mem.resp_valid && (mem.resp_kind == MEM_READ_IO)),
       .io_load_error    (mem.resp_error),
-      .io_load_line_word(mem.resp_data[io_load_addr[LINE_OFFSET_W-1:3]*XLEN+:XLEN])
+      .io_load_line_word(mem.resp_data[io_load_addr[3]*XLEN+:XLEN])
   );
 
   // a request that leaves the pipe without finishing goes round again

@@ -134,6 +134,9 @@ module dgf_dcache_request
     endcase
   end
 
-  assign req_data = (req_kind == MEM_WRITE_LINE) ? wb_data : {8{io_store_data}};
+  // an i/o store's doubleword rides in the lowest one
+  assign req_data = {
+    wb_data[LINE_BYTES*8-1:XLEN], (req_kind == MEM_WRITE_LINE) ? wb_data[XLEN-1:0] : io_store_data
+  };
 
 endmodule

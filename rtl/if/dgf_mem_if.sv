@@ -1,5 +1,7 @@
 // an l1 cache to the l2: whole-line requests and responses in one transfer
 // every request gets exactly one response; the requester always takes it
+// an uncached write's doubleword is in req_data[63:0], and req_mask marks its bytes in the line
+// an uncached read's data is in resp_data[127:0], on the byte lanes of its address
 interface dgf_mem_if;
   import dgf_pkg::*;
 

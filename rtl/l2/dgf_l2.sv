@@ -989,7 +989,7 @@ module dgf_l2
       .io_write            (io_write),
       .io_addr             (op_addr),
       .io_size             (op_size),
-      .io_data             (dcache.req_data[uc_lane*AXI_DATA_W+:AXI_DATA_W]),
+      .io_data             ({(AXI_DATA_W / XLEN) {dcache.req_data[XLEN-1:0]}}),
       .io_strobes          (dcache.req_mask[uc_lane*AXI_STRB_W+:AXI_STRB_W]),
       .wb_busy             (wb_busy),
       .slot_busy           (slot_busy),

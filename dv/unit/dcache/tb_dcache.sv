@@ -197,7 +197,7 @@ module tb_dcache;
           logic [63:0] value = device.exists(word) ? device[word] : 64'd0;
           for (int b = 0; b < 8; b++) begin
             if (mem.req_mask[mem.req_addr[5:3]*8+b])
-              value[b*8+:8] = mem.req_data[mem.req_addr[5:3]*64+b*8+:8];
+              value[b*8+:8] = mem.req_data[b*8+:8];
           end
           if ((mem.req_mask >> (mem.req_addr[5:3] * 8)) >> 8 != 0)
             fail("uncached mask outside its word");
