@@ -36,8 +36,12 @@ module dgf_dcache_chk
 
     input logic install_active,
     input logic [1:0] install_phase,
+    input logic install_dirty,
     input logic [DC_MSHRS-1:0][2:0] mshr_state,
     input logic [DC_MSHRS-1:0][PADDR_W-1:LINE_OFFSET_W] mshr_line,
+    input logic wb_busy,
+    input logic [PADDR_W-1:LINE_OFFSET_W] wb_line,
+    input logic [DC_MSHRS-1:0] wb_hold,
     input logic [2:0] drain_head,
     input logic [2:0] drain_tail,
     input logic [2:0] drain_issue,
@@ -114,6 +118,21 @@ module dgf_dcache_chk
     end
   end
 
+  // a miss register whose line waits in the write-back buffer knows it from its allocation
+  always @(posedge clk) begin
+    if (rst_n && wb_busy) begin
+      for (int m = 0; m < DC_MSHRS; m++) begin
+        if ((mshr_state[m] != 3'd0) && (mshr_line[m] == wb_line)) begin
+          assert (wb_hold[m])
+          else begin
+            failures++;
+            $error("%m: miss register %0d holds the write-back buffer's line unmarked", m);
+          end
+        end
+      end
+    end
+  end
+
   // one answer per head request, and per walker request of each walker
   logic head_out;
   logic [1:0] ptw_out;
@@ -149,6 +168,14 @@ module dgf_dcache_chk
       if (ptw_resp_valid) ptw_out[ptw_resp_id] <= 1'b0;
       if (ptw_req_valid && ptw_req_ready) ptw_out[ptw_req_id] <= 1'b1;
     end
+  end
+
+  // the install leaves the dirty bit alone, so the way it fills must already be clean
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_active && (install_phase == 2'd3) |-> !install_dirty)
+  else begin
+    failures++;
+    $error("%m: a fill installs into a way still marked dirty");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) stride_write |-> (stride_pc_hash != '0))

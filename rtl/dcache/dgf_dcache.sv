@@ -269,7 +269,7 @@ module dgf_dcache
   end
 
   always_ff @(posedge clk) begin
-    if (tag_owner == TAG_PREFETCH) near_tag_q <= near_line[PADDR_W-1:PAGE_OFFSET_W];
+    near_tag_q <= near_line[PADDR_W-1:PAGE_OFFSET_W];
   end
 
   // lookup: whichever access read the tags last cycle compares now
@@ -608,10 +608,9 @@ module dgf_dcache
     end
   end
 
+  // only a row that stage 3 held in the last cycle is ever forwarded
   always_ff @(posedge clk) begin
-    if (s3.valid) begin
-      bypass_row <= s3_merged_row;
-    end
+    bypass_row <= s3_merged_row;
   end
 
   // store drain queue
@@ -701,7 +700,7 @@ module dgf_dcache
       .refill_error     (refill_error_q),
       .done_head        (s3_done && (s3.kind == OP_HEAD)),
       .done_ptw         (s3_done && (s3.kind == OP_PTW)),
-      .s3_line          (s3.addr[PADDR_W-1:LINE_OFFSET_W]),
+      .s3_set           (set_of(s3.addr)),
       .s3_way           (s3.way),
       .s3_word          (s3_word),
       .head_write_ok    (head_write_ok),
@@ -732,14 +731,12 @@ module dgf_dcache
       (kill_s2 && s2.valid && (s2.kind == OP_PTW)) ||
       (s1.valid && (s1.kind == OP_PTW) && (kill_s1 || !lookup_hit));
 
-  // dirty bits
+  // dirty bits. an install needs no clear of its own: a dirty victim was cleared by its
+  // eviction, and no store can reach the way once its miss register has probed it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty_bits <= '0;
     end else begin
-      if (install_active && (install_phase == 2'd3)) begin
-        dirty_bits[install_set][install_way] <= 1'b0;
-      end
       if (evict_dirty_clear) begin
         dirty_bits[evict_set][evict_way] <= 1'b0;
       end

@@ -45,16 +45,16 @@ module dgf_dcache_head
     input logic     refill_error,
 
     // stage 3: the word read, and the write each wants to make
-    input  logic             done_head,
-    input  logic             done_ptw,
-    input  line_addr_t       s3_line,
-    input  dc_way_t          s3_way,
-    input  xlen_t            s3_word,
-    output logic             head_write_ok,
-    output logic             ptw_write_ok,
-    output logic       [7:0] head_write_mask,
-    output xlen_t            head_write_data,
-    output xlen_t            ptw_write_data,
+    input  logic          done_head,
+    input  logic          done_ptw,
+    input  dc_set_t       s3_set,
+    input  dc_way_t       s3_way,
+    input  xlen_t         s3_word,
+    output logic          head_write_ok,
+    output logic          ptw_write_ok,
+    output logic    [7:0] head_write_mask,
+    output xlen_t         head_write_data,
+    output xlen_t         ptw_write_data,
 
     // the reservation held from eviction, and evictions that end it
     output logic    hold_valid,
@@ -108,7 +108,6 @@ module dgf_dcache_head
   mem_size_e head_size_q;
   logic head_second;
   logic head_is_amo;
-  xlen_t head_data_q;
   xlen_t head_operand;
   xlen_t head_old_value;
   xlen_t head_store_value;
@@ -123,7 +122,8 @@ module dgf_dcache_head
 
   // reservation
   logic reservation_valid;
-  line_addr_t reservation_line;
+  dc_set_t reservation_set;
+  logic lr_evicted;
   dc_way_t reservation_way;
   logic [$clog2(ReservationHold+1)-1:0] hold_count;
 
@@ -161,7 +161,6 @@ module dgf_dcache_head
       head_word_q <= head_word;
       io_load_addr <= head_paddr;
       head_size_q <= head_size;
-      head_data_q <= head_data;
       head_operand <= head_word ? {{32{head_data[31]}}, head_data[31:0]} : head_data;
     end
   end
@@ -301,8 +300,10 @@ module dgf_dcache_head
   end
 
   // writes of stage 3
-  assign head_value = head_second ? head_store_value : head_data_q;
-  assign sc_success = reservation_valid && (reservation_line == s3_line);
+  // a word's operand is sign extended, and only its low half is stored
+  assign head_value = head_second ? head_store_value : head_operand;
+  // while the reservation stands its line cannot leave its way, so the set and way name it
+  assign sc_success = reservation_valid && (reservation_set == s3_set) && (reservation_way == s3_way);
   assign head_write_ok = head_second || ((head_op == AMO_SC) && sc_success);
   assign head_write_mask = !head_word_q ? 8'hff : io_load_addr[2] ? 8'hf0 : 8'h0f;
   assign head_write_data = head_word_q ? {2{head_value[31:0]}} : head_value;
@@ -312,14 +313,16 @@ module dgf_dcache_head
     ptw_expected[ptw_pipe_slot][7:0] | ptw_set_bits[ptw_pipe_slot]
   };
 
-  // responses; their enables come from registered state only
+  // responses; their enables come from registered state only, and a response's fields are
+  // read only in its valid cycle
   assign head_refilled = head_waiting && refill_valid && (refill_mshr == head_wait_mshr);
   assign head_failed = head_refilled && refill_error;
   assign head_first_done = done_head && head_is_amo && !head_second;
   assign head_done = done_head && !head_first_done;
 
   always_ff @(posedge clk) begin
-    if (done_ptw) ptw_data_q <= s3_word;
+    // a walker read's data leaves in the cycle after it completes, so the word loads every cycle
+    ptw_data_q <= s3_word;
     if (head_first_done) begin
       head_old_value <= lr_value;
     end
@@ -332,7 +335,7 @@ module dgf_dcache_head
       head_resp_data <= io_load_line_word >> {io_load_addr[2:0], 3'b000};
       head_resp_error <= io_load_error;
       head_resp_sc_fail <= 1'b0;
-    end else if (head_failed) begin
+    end else begin
       head_resp_data <= '0;
       head_resp_error <= 1'b1;
       head_resp_sc_fail <= 1'b0;
@@ -348,14 +351,14 @@ module dgf_dcache_head
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reservation_valid <= 1'b0;
-      reservation_line <= '0;
+      reservation_set <= '0;
       reservation_way <= '0;
       hold_count <= '0;
     end else begin
       if (hold_count != '0) hold_count <= hold_count - 1'b1;
       if (done_head && (head_op == AMO_LR)) begin
-        reservation_valid <= 1'b1;
-        reservation_line <= s3_line;
+        reservation_valid <= !lr_evicted;
+        reservation_set <= s3_set;
         reservation_way <= s3_way;
         hold_count <= ($bits(hold_count))'(ReservationHold);
       end else if ((done_head && (head_op == AMO_SC)) || clear_reservation) begin
@@ -367,8 +370,11 @@ module dgf_dcache_head
     end
   end
 
+  // a miss may pick the lr's way as its victim in the cycle the lr ends
+  assign lr_evicted = victim_taken && (victim_set == s3_set) && (victim_way == s3_way);
+
   assign hold_valid = reservation_valid && (hold_count != '0);
-  assign hold_set   = reservation_line[PAGE_OFFSET_W-1:LINE_OFFSET_W];
+  assign hold_set   = reservation_set;
   assign hold_way   = reservation_way;
 
 endmodule

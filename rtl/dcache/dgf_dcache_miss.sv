@@ -69,17 +69,16 @@ module dgf_dcache_miss
   mshr_id_t probe_mshr;
   mshr_id_t install_mshr;
   logic [LINE_BYTES*8-1:0] refill_buffer;
+  logic [DC_MSHRS-1:0] wb_hold;
 
-  assign install_set = line[install_mshr][PAGE_OFFSET_W-1:LINE_OFFSET_W];
-  assign install_way = way[install_mshr];
   assign install_tag = line[install_mshr][PADDR_W-1:PAGE_OFFSET_W];
-  assign install_row = refill_buffer[install_phase*DcRowBits+:DcRowBits];
+  assign install_row = refill_buffer[DcRowBits-1:0];
   assign install_prefetch = prefetch[install_mshr];
 
   // a victim is looked at once nothing in flight may still write its set
   always_comb begin
     for (int m = 0; m < DC_MSHRS; m++) begin
-      send_ready[m] = (state[m] == MSHR_SEND) && !(wb_busy && (wb_line == line[m]));
+      send_ready[m] = (state[m] == MSHR_SEND) && !(wb_busy && wb_hold[m]);
       evict_pending[m] = (state[m] == MSHR_EVICT);
       check_clear[m] = !(s1_valid && (s1_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W])) &&
           !(s2_valid && (s2_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W])) &&
@@ -143,12 +142,37 @@ module dgf_dcache_miss
     end
   end
 
+  // a line enters the write-back buffer only while a lookup of it cannot allocate (it is dirty
+  // in a reserved way, or valid), so the buffer is compared once, at allocation, and the buffer
+  // keeps its line until it is idle again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_hold <= '0;
+    end else begin
+      if (!wb_busy) wb_hold <= '0;
+      if (allocate) wb_hold[allocate_id] <= wb_busy && (wb_line == allocate_line);
+    end
+  end
+
   // install, four rows from the buffer; a failed fill runs the same steps and writes nothing
+  always_ff @(posedge clk) begin
+    // the set and way are held from the response, which keeps the miss register select off the
+    // data port arbitration
+    if (line_response) begin
+      install_mshr  <= response_id;
+      install_error <= response_error;
+      install_set   <= line[response_id][PAGE_OFFSET_W-1:LINE_OFFSET_W];
+      install_way   <= way[response_id];
+    end
+  end
+
+  // the buffer moves a row down every cycle, so the row to write is always the lowest. it holds
+  // nothing of use outside an install, and an install always starts with a load
   always_ff @(posedge clk) begin
     if (line_response) begin
       refill_buffer <= response_data;
-      install_mshr  <= response_id;
-      install_error <= response_error;
+    end else begin
+      refill_buffer <= {refill_buffer[DcRowBits-1:0], refill_buffer[LINE_BYTES*8-1:DcRowBits]};
     end
   end
 

@@ -81,15 +81,15 @@ module dgf_dcache_prefetch
     end
   end
 
+  // the fields load every cycle, because only train_valid_q says that they hold an event, and
+  // the event itself is decided late in the lookup cycle
   always_ff @(posedge clk) begin
-    if (train_load || train_store) begin
-      train_pc_q    <= train_pc_hash;
-      // a replayed load arrives with a zero hash, so zero trains the stream table alone rather
-      // than every replay landing in stride entry 0
-      train_stride_q <= train_load && (train_pc_hash != '0);
-      train_page_q  <= train_line[PADDR_W-1:PAGE_OFFSET_W];
-      train_index_q <= train_line[PAGE_OFFSET_W-1:LINE_OFFSET_W];
-    end
+    train_pc_q <= train_pc_hash;
+    // a replayed load arrives with a zero hash, so zero trains the stream table alone rather
+    // than every replay landing in stride entry 0
+    train_stride_q <= train_load && (train_pc_hash != '0);
+    train_page_q <= train_line[PADDR_W-1:PAGE_OFFSET_W];
+    train_index_q <= train_line[PAGE_OFFSET_W-1:LINE_OFFSET_W];
   end
 
   // per-pc stride table
@@ -219,11 +219,9 @@ module dgf_dcache_prefetch
   end
 
   always_ff @(posedge clk) begin
-    if (step_valid) begin
-      step_q <= step;
-      step_page_q <= train_page_q;
-      step_index_q <= train_index_q;
-    end
+    step_q <= step;
+    step_page_q <= train_page_q;
+    step_index_q <= train_index_q;
   end
 
   // targets stay inside the training access's page, which also keeps them out of i/o
