@@ -213,6 +213,24 @@ completes in the same cycle as the other walker's failed refill is
 answered first, and the failure (``resp_error``, data zero) in the next
 cycle.
 
+Crowded sets
+~~~~~~~~~~~~
+
+More lines of one set can be in flight than the set has ways, and two rules
+keep every load moving. A demand fill keeps its way for up to 16 cycles
+after the install, until the first load hit to it, so the next miss in the
+set cannot evict the line before the loads that waited for it replay. The
+way may hit during that time but is no victim. Prefetch fills and failed
+fills keep nothing.
+
+The first load that finds no victim way or no free MSHR is recorded with
+its line. Until that line allocates an MSHR, no other line allocates one,
+and loads, drains, walker reads and prefetches of other lines that miss
+are nacked or replayed. The record is dropped after 255 cycles, which only
+matters when the recorded load has been flushed. The number of loads in
+flight is bounded, and a load that has its data does not compete again,
+so the load at the ROB head is served in the end.
+
 Address translation
 -------------------
 

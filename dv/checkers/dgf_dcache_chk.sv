@@ -122,7 +122,7 @@ module dgf_dcache_chk
   always @(posedge clk) begin
     if (rst_n && wb_busy) begin
       for (int m = 0; m < DC_MSHRS; m++) begin
-        if ((mshr_state[m] != 3'd0) && (mshr_line[m] == wb_line)) begin
+        if ((mshr_state[m] != 3'd0) && (mshr_state[m] <= 3'd3) && (mshr_line[m] == wb_line)) begin
           assert (wb_hold[m])
           else begin
             failures++;

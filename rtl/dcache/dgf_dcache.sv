@@ -333,8 +333,9 @@ module dgf_dcache
 
   always_comb begin
     for (int m = 0; m < DC_MSHRS; m++) begin
-      match_vector[m] = (mshr_state[m] != MSHR_FREE) && (mshr_line[m] == lookup_line);
-      free_vector[m]  = (mshr_state[m] == MSHR_FREE);
+      match_vector[m] = (mshr_state[m] != MSHR_FREE) && (mshr_state[m] != MSHR_HOLD) &&
+          (mshr_line[m] == lookup_line);
+      free_vector[m] = (mshr_state[m] == MSHR_FREE);
     end
   end
 
@@ -373,8 +374,39 @@ module dgf_dcache
   // near prefetches hold at most a few of the mshrs, and are dropped rather than queued
   assign prefetch_room = ($countones(mshr_prefetch & ~free_vector) < PfNearMshrs);
 
+  // forward progress in a crowded set: the first load that finds no way or miss register is
+  // recorded, and until its line allocates (or the record ages out, the load having been
+  // flushed) no other line allocates, so the loads in flight cannot keep taking the ways
+  logic starve_valid;
+  line_addr_t starve_line;
+  logic [StarveHoldWidth-1:0] starve_age;
+  logic starved_load;
+  logic starve_ok;
+
+  assign starve_ok = !starve_valid || (lookup_line == starve_line);
   assign allocate = lookup_valid && !lookup_hit && !lookup_match && !(|stale_vector) &&
-      any_free && victim_ok && (!lookup_prefetch || prefetch_room);
+      any_free && victim_ok && (!lookup_prefetch || prefetch_room) && starve_ok;
+  assign starved_load = lookup_load && !lookup_hit && !lookup_match && !(|stale_vector) &&
+      !(any_free && victim_ok);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve_valid <= 1'b0;
+      starve_age   <= '0;
+    end else if (starve_valid) begin
+      starve_age <= starve_age - 1'b1;
+      if ((allocate && (lookup_line == starve_line)) || (starve_age == '0)) begin
+        starve_valid <= 1'b0;
+      end
+    end else if (starved_load) begin
+      starve_valid <= 1'b1;
+      starve_age   <= StarveHoldWidth'(StarveHold);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!starve_valid) starve_line <= lookup_line;
+  end
 
   // pipe kills: the install owns its way's port, and an access that loses
   // the port replays with every younger one
@@ -756,6 +788,9 @@ module dgf_dcache
       .allocate_line    (lookup_line),
       .allocate_way     (victim_way),
       .allocate_prefetch(lookup_prefetch),
+      .load_hit         (lookup_load && lookup_hit),
+      .load_hit_set     (lookup_set),
+      .load_hit_way     (hit_way),
       .demote           (late_merge),
       .demote_id        (match_id),
       .prefetch         (mshr_prefetch),

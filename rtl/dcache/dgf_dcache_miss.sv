@@ -11,6 +11,9 @@ module dgf_dcache_miss
     input  line_addr_t                 allocate_line,
     input  dc_way_t                    allocate_way,
     input  logic                       allocate_prefetch,
+    input  logic                       load_hit,
+    input  dc_set_t                    load_hit_set,
+    input  dc_way_t                    load_hit_way,
     input  logic                       demote,
     input  mshr_id_t                   demote_id,
     output logic        [DC_MSHRS-1:0] prefetch,
@@ -70,6 +73,7 @@ module dgf_dcache_miss
   mshr_id_t install_mshr;
   logic [LINE_BYTES*8-1:0] refill_buffer;
   logic [DC_MSHRS-1:0] wb_hold;
+  logic [DC_MSHRS-1:0][FillHoldWidth-1:0] hold_count;
 
   assign install_tag = line[install_mshr][PADDR_W-1:PAGE_OFFSET_W];
   assign install_row = refill_buffer[DcRowBits-1:0];
@@ -104,6 +108,7 @@ module dgf_dcache_miss
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= '{default: MSHR_FREE};
+      hold_count <= '0;
       victim_pointer <= '0;
       miss_event <= 1'b0;
       prefetch <= '0;
@@ -121,9 +126,19 @@ module dgf_dcache_miss
           MSHR_EVICT: if (evict_done && (evict_id == mshr_id_t'(m))) state[m] <= MSHR_SEND;
           MSHR_SEND: if (request_taken && (request_id == mshr_id_t'(m))) state[m] <= MSHR_WAIT;
           MSHR_WAIT: if (line_response && (response_id == mshr_id_t'(m))) state[m] <= MSHR_FILL;
+          // a demand line keeps its way for a while, so the younger misses of a crowded set
+          // cannot evict it before its loads replay
           MSHR_FILL:
           if (install_active && (install_phase == 2'd3) && (install_mshr == mshr_id_t'(m))) begin
-            state[m] <= MSHR_FREE;
+            state[m] <= (prefetch[m] || install_error) ? MSHR_FREE : MSHR_HOLD;
+            hold_count[m] <= FillHoldWidth'(FillHold - 1);
+          end
+          MSHR_HOLD: begin
+            hold_count[m] <= hold_count[m] - 1'b1;
+            if ((hold_count[m] == '0) || (load_hit && (load_hit_way == way[m]) &&
+                (load_hit_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W]))) begin
+              state[m] <= MSHR_FREE;
+            end
           end
           default: ;
         endcase

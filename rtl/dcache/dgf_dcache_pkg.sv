@@ -17,6 +17,12 @@ package dgf_dcache_pkg;
   localparam int DrainPointerWidth = 3;
   localparam int StarveLimit = 8;
   localparam int ReservationHold = 128;
+  // cycles a demand fill keeps its way after the install, for its loads to replay
+  localparam int FillHold = 16;
+  localparam int FillHoldWidth = 4;
+  // cycles a load that found no way or miss register keeps the others from allocating
+  localparam int StarveHold = 255;
+  localparam int StarveHoldWidth = 8;
 
   // prefetcher
   localparam int PfStrideEntries = 8;
@@ -79,7 +85,8 @@ package dgf_dcache_pkg;
     MSHR_EVICT,
     MSHR_SEND,
     MSHR_WAIT,
-    MSHR_FILL
+    MSHR_FILL,
+    MSHR_HOLD
   } mshr_state_e;
 
   typedef enum logic [1:0] {

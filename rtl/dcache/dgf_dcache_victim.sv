@@ -24,15 +24,17 @@ module dgf_dcache_victim
   logic [DcWays-1:0] empty;
   logic [DcWays-1:0] from_pointer;
 
-  // ways already promised to a fill, the held reservation or the line being evicted
+  // ways already promised to a fill, the held reservation or the line being evicted. a way
+  // held after its fill may hit, but is no victim
   always_comb begin
     reserved = '0;
+    blocked  = '0;
     for (int m = 0; m < DC_MSHRS; m++) begin
       if ((mshr_state[m] != MSHR_FREE) && (mshr_line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W] == set)) begin
-        reserved[mshr_way[m]] = 1'b1;
+        blocked[mshr_way[m]] = 1'b1;
+        if (mshr_state[m] != MSHR_HOLD) reserved[mshr_way[m]] = 1'b1;
       end
     end
-    blocked = reserved;
     if (hold_valid && (hold_set == set)) begin
       blocked[hold_way] = 1'b1;
     end
