@@ -374,9 +374,9 @@ module dgf_dcache
   // near prefetches hold at most a few of the mshrs, and are dropped rather than queued
   assign prefetch_room = ($countones(mshr_prefetch & ~free_vector) < PfNearMshrs);
 
-  // forward progress in a crowded set: the first load that finds no way or miss register is
-  // recorded, and until its line allocates (or the record ages out, the load having been
-  // flushed) no other line allocates, so the loads in flight cannot keep taking the ways
+  // the first load that finds no way or miss register is recorded, and no other line allocates
+  // until its line does, so younger misses of a crowded set cannot keep taking the ways. the
+  // record ages out in case the load was flushed
   logic starve_valid;
   line_addr_t starve_line;
   logic [StarveHoldWidth-1:0] starve_age;
@@ -763,8 +763,9 @@ module dgf_dcache
       (kill_s2 && s2.valid && (s2.kind == OP_PTW)) ||
       (s1.valid && (s1.kind == OP_PTW) && (kill_s1 || !lookup_hit));
 
-  // dirty bits. an install needs no clear of its own: a dirty victim was cleared by its
-  // eviction, and no store can reach the way once its miss register has probed it
+  // dirty bits
+  // an install clears nothing, because a dirty victim was cleared by its eviction and no store
+  // reaches the way once its miss register has probed it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty_bits <= '0;

@@ -565,9 +565,9 @@ module dgf_l2
   assign pipe_banks = (do_fill && respond_banks && respond) || (read_hit && respond_banks) ||
       evict || write_now;
 
-  // the last beat of a good demand fill answers its requester in a cycle of its own: it is
-  // written while the other banks read the first three beats, and the pipe starts nothing
-  // then. the tag was made valid by the miss, so the fill needs no lookup
+  // the last beat of a good demand fill is written while the other banks read the first three
+  // beats, and the line leaves in the next cycle. the miss made the tag valid, so the fill
+  // needs no lookup
   assign fill_answer = read_pop_valid && !beat_uncached && beat_last && !beat_prefetch &&
       !beat_line_error;
   assign lookup_line_port[0] = lookup_line_any && !lookup_line_to;
