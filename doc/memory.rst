@@ -195,6 +195,42 @@ holds the eight ways, each a valid bit and the 28-bit physical tag
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A
   failed uncached write is dropped and recorded with kind 2.
 
+Page-table port
+~~~~~~~~~~~~~~~
+
+The D-cache holds one PTE read or A/D update for each of the two walkers,
+so both can have a read out at once. A read that misses allocates or joins
+an MSHR as a load does and waits outside the pipe for the refill. The other
+walker's reads meanwhile go on through the pipe, and a read of another
+line that misses takes an MSHR of its own. One walker read is in the pipe
+at a time, the walkers alternate when both can go, and both wait behind an
+atomic or LR/SC at the ROB head.
+
+The port is ready while either walker has no read out, and a walker sends
+no read before the answer to its previous one. Answers carry the walker's
+number (``resp_id``) and leave in the order the reads complete. A read that
+completes in the same cycle as the other walker's failed refill is
+answered first, and the failure (``resp_error``, data zero) in the next
+cycle.
+
+Crowded sets
+~~~~~~~~~~~~
+
+More lines of one set can be in flight than the set has ways, and two rules
+keep every load moving. A demand fill keeps its way for up to 16 cycles
+after the install, until the first load hit to it, so the next miss in the
+set cannot evict the line before the loads that waited for it replay. The
+way may hit during that time but is no victim. Prefetch fills and failed
+fills keep nothing.
+
+The first load that finds no victim way or no free MSHR is recorded with
+its line. Until that line allocates an MSHR, no other line allocates one,
+and loads, drains, walker reads and prefetches of other lines that miss
+are nacked or replayed. The record is dropped after 255 cycles, which only
+matters when the recorded load has been flushed. The number of loads in
+flight is bounded, and a load that has its data does not compete again,
+so the load at the ROB head is served in the end.
+
 Address translation
 -------------------
 
@@ -526,7 +562,8 @@ Tables
 
 The load's pc reaches the D-cache as bits 9:2 with the load in AG
 (``load_pc_hash``). A load that replays from the load queue carries zero in
-its place. Stores have no pc and train the stream table only. The page tags
+its place, so a load with a hash of zero trains the stream table only, as
+a store does. Stores have no pc. The page tags
 are short, so two pages can share an entry. This costs only accuracy,
 because targets are always formed in the page of the current access.
 
@@ -625,6 +662,26 @@ prefetched lines, and demand misses that joined a prefetch's MSHR.
 L2 bandwidth
 ------------
 
+A line miss takes one two-cycle lookup in the L2 pipe. The lookup writes
+the new line's tag as valid at once, because the MSHR keeps every request
+for the line out of the pipe until the fill is complete, so the fill needs
+no lookup of its own. The last beat of a demand fill is written to its bank
+while the other three banks read the first three beats, and the line goes
+to the requester in the next cycle.
+
+That cycle is lost when the requester had a line answer less than four
+cycles before, when the pipe answers the same requester then, or when the
+banks are busy. The beat is then written alone and the answer follows from
+all four banks in a later cycle in which the pipe neither answers nor uses
+the banks. A read hit that would answer a requester less than four cycles
+after its last line answer is refused and offered again. Only a fill that
+returned an error goes through the pipe, to clear its tag and answer with
+the error.
+
+The L2 keeps up to six AXI write-backs outstanding (write IDs 0 to 5),
+each until its write response, behind one write-back buffer that holds a
+victim from its bank read until its last beat is sent.
+
 The L2's own testbench measures the AXI data channels with 40 cycles of
 memory latency, no back-pressure and no errors (test ``l2_bandwidth``).
 The I-cache port keeps both of its misses open and the D-cache port all ten
@@ -643,20 +700,21 @@ L2 dirty. Each phase is measured over its last 5,000 cycles.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 11.66
+     - 14.37
      - 0
-     - 14
-     - 11.0 of reads
+     - 15
+     - 13.5 of reads
    * - Reads and write-backs
-     - 5.81
-     - 5.18
-     - 8
-     - 10.5 of reads and writes
+     - 8.29
+     - 6.82
+     - 13
+     - 14.0 of reads and writes
 
-The L2 pipe takes two cycles for each lookup, and each line miss takes two
-lookups (the request and the fill), so the pipe allows at most one line
-every four cycles, which is 16 bytes a cycle only with no idle cycle. Where
-the remaining cycles go has not been traced.
+In the reads-only phase most of the remaining loss is in the banks. About
+half of the fill answers miss their cycle, and each late answer reads all
+four banks in a cycle in which no beat can be written, so the read channel
+waits. The D-cache's demand lines are the ones that collide, because its
+answers must be four cycles apart.
 
 Protocol models
 ---------------

@@ -16,7 +16,9 @@ bind dgf_dcache dgf_dcache_chk dcache_checker (
     .head_resp_valid(lsu.head_resp_valid),
     .ptw_req_valid  (ptw.req_valid),
     .ptw_req_ready  (ptw.req_ready),
+    .ptw_req_id     (ptw.req_id),
     .ptw_resp_valid (ptw.resp_valid),
+    .ptw_resp_id    (ptw.resp_id),
     .req_valid      (mem.req_valid),
     .req_ready      (mem.req_ready),
     .req_kind       (mem.req_kind),
@@ -26,11 +28,17 @@ bind dgf_dcache dgf_dcache_chk dcache_checker (
     .resp_kind      (mem.resp_kind),
     .install_active (install_active),
     .install_phase  (install_phase),
+    .install_dirty  (dirty_bits[install_set][install_way]),
     .mshr_state     (mshr_state),
     .mshr_line      (mshr_line),
+    .wb_busy        (wb_state != WB_IDLE),
+    .wb_line        (wb_line),
+    .wb_hold        (miss.wb_hold),
     .drain_head     (drain.head),
     .drain_tail     (drain.tail),
     .drain_issue    (drain_issue),
     .clean_request  (fence.dcache_clean_request),
-    .clean_done     (fence.dcache_clean_done)
+    .clean_done     (fence.dcache_clean_done),
+    .stride_write   (prefetch.train_valid_q && prefetch.train_stride_q),
+    .stride_pc_hash (prefetch.train_pc_q)
 );

@@ -22,7 +22,9 @@ module dgf_dcache_chk
 
     input logic ptw_req_valid,
     input logic ptw_req_ready,
+    input logic ptw_req_id,
     input logic ptw_resp_valid,
+    input logic ptw_resp_id,
 
     input logic req_valid,
     input logic req_ready,
@@ -34,14 +36,21 @@ module dgf_dcache_chk
 
     input logic install_active,
     input logic [1:0] install_phase,
+    input logic install_dirty,
     input logic [DC_MSHRS-1:0][2:0] mshr_state,
     input logic [DC_MSHRS-1:0][PADDR_W-1:LINE_OFFSET_W] mshr_line,
+    input logic wb_busy,
+    input logic [PADDR_W-1:LINE_OFFSET_W] wb_line,
+    input logic [DC_MSHRS-1:0] wb_hold,
     input logic [2:0] drain_head,
     input logic [2:0] drain_tail,
     input logic [2:0] drain_issue,
 
     input logic clean_request,
-    input logic clean_done
+    input logic clean_done,
+
+    input logic stride_write,
+    input logic [7:0] stride_pc_hash
 );
 
   // failed checks, read by the testbench before it reports a pass; the clocked checks
@@ -109,14 +118,29 @@ module dgf_dcache_chk
     end
   end
 
-  // one answer per head and walker request
+  // a miss register whose line waits in the write-back buffer knows it from its allocation
+  always @(posedge clk) begin
+    if (rst_n && wb_busy) begin
+      for (int m = 0; m < DC_MSHRS; m++) begin
+        if ((mshr_state[m] != 3'd0) && (mshr_state[m] <= 3'd3) && (mshr_line[m] == wb_line)) begin
+          assert (wb_hold[m])
+          else begin
+            failures++;
+            $error("%m: miss register %0d holds the write-back buffer's line unmarked", m);
+          end
+        end
+      end
+    end
+  end
+
+  // one answer per head request, and per walker request of each walker
   logic head_out;
-  logic ptw_out;
+  logic [1:0] ptw_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       head_out <= 1'b0;
-      ptw_out  <= 1'b0;
+      ptw_out  <= '0;
     end else begin
       if (head_resp_valid) begin
         assert (head_out)
@@ -126,18 +150,41 @@ module dgf_dcache_chk
         end
       end
       if (ptw_resp_valid) begin
-        assert (ptw_out)
+        assert (ptw_out[ptw_resp_id])
         else begin
           failures++;
-          $error("%m: walker response with nothing sent");
+          $error("%m: walker %0d response with nothing sent", ptw_resp_id);
+        end
+      end
+      if (ptw_req_valid && ptw_req_ready) begin
+        assert (!ptw_out[ptw_req_id] || (ptw_resp_valid && (ptw_resp_id == ptw_req_id)))
+        else begin
+          failures++;
+          $error("%m: walker %0d sent a second read before its answer", ptw_req_id);
         end
       end
       if (head_valid && head_ready) head_out <= 1'b1;
       else if (head_resp_valid) head_out <= 1'b0;
-      if (ptw_req_valid && ptw_req_ready) ptw_out <= 1'b1;
-      else if (ptw_resp_valid) ptw_out <= 1'b0;
+      if (ptw_resp_valid) ptw_out[ptw_resp_id] <= 1'b0;
+      if (ptw_req_valid && ptw_req_ready) ptw_out[ptw_req_id] <= 1'b1;
     end
   end
+
+  // the install leaves the dirty bit alone, so the way it fills must already be clean
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_active && (install_phase == 2'd3) |-> !install_dirty)
+  else begin
+    failures++;
+    $error("%m: a fill installs into a way still marked dirty");
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stride_write |-> (stride_pc_hash != '0))
+  else begin
+    failures++;
+    $error("%m: a load without a pc hash trained the stride table");
+  end
+
+  cover property (@(posedge clk) disable iff (!rst_n) stride_write);
 
   assert property (@(posedge clk) disable iff (!rst_n) clean_done |-> clean_request)
   else begin

@@ -269,7 +269,7 @@ module dgf_dcache
   end
 
   always_ff @(posedge clk) begin
-    if (tag_owner == TAG_PREFETCH) near_tag_q <= near_line[PADDR_W-1:PAGE_OFFSET_W];
+    near_tag_q <= near_line[PADDR_W-1:PAGE_OFFSET_W];
   end
 
   // lookup: whichever access read the tags last cycle compares now
@@ -333,8 +333,9 @@ module dgf_dcache
 
   always_comb begin
     for (int m = 0; m < DC_MSHRS; m++) begin
-      match_vector[m] = (mshr_state[m] != MSHR_FREE) && (mshr_line[m] == lookup_line);
-      free_vector[m]  = (mshr_state[m] == MSHR_FREE);
+      match_vector[m] = (mshr_state[m] != MSHR_FREE) && (mshr_state[m] != MSHR_HOLD) &&
+          (mshr_line[m] == lookup_line);
+      free_vector[m] = (mshr_state[m] == MSHR_FREE);
     end
   end
 
@@ -373,8 +374,39 @@ module dgf_dcache
   // near prefetches hold at most a few of the mshrs, and are dropped rather than queued
   assign prefetch_room = ($countones(mshr_prefetch & ~free_vector) < PfNearMshrs);
 
+  // the first load that finds no way or miss register is recorded, and no other line allocates
+  // until its line does, so younger misses of a crowded set cannot keep taking the ways. the
+  // record ages out in case the load was flushed
+  logic starve_valid;
+  line_addr_t starve_line;
+  logic [StarveHoldWidth-1:0] starve_age;
+  logic starved_load;
+  logic starve_ok;
+
+  assign starve_ok = !starve_valid || (lookup_line == starve_line);
   assign allocate = lookup_valid && !lookup_hit && !lookup_match && !(|stale_vector) &&
-      any_free && victim_ok && (!lookup_prefetch || prefetch_room);
+      any_free && victim_ok && (!lookup_prefetch || prefetch_room) && starve_ok;
+  assign starved_load = lookup_load && !lookup_hit && !lookup_match && !(|stale_vector) &&
+      !(any_free && victim_ok);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve_valid <= 1'b0;
+      starve_age   <= '0;
+    end else if (starve_valid) begin
+      starve_age <= starve_age - 1'b1;
+      if ((allocate && (lookup_line == starve_line)) || (starve_age == '0)) begin
+        starve_valid <= 1'b0;
+      end
+    end else if (starved_load) begin
+      starve_valid <= 1'b1;
+      starve_age   <= StarveHoldWidth'(StarveHold);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!starve_valid) starve_line <= lookup_line;
+  end
 
   // pipe kills: the install owns its way's port, and an access that loses
   // the port replays with every younger one
@@ -608,10 +640,9 @@ module dgf_dcache
     end
   end
 
+  // only a row that stage 3 held in the last cycle is ever forwarded
   always_ff @(posedge clk) begin
-    if (s3.valid) begin
-      bypass_row <= s3_merged_row;
-    end
+    bypass_row <= s3_merged_row;
   end
 
   // store drain queue
@@ -701,7 +732,7 @@ module dgf_dcache
       .refill_error     (refill_error_q),
       .done_head        (s3_done && (s3.kind == OP_HEAD)),
       .done_ptw         (s3_done && (s3.kind == OP_PTW)),
-      .s3_line          (s3.addr[PADDR_W-1:LINE_OFFSET_W]),
+      .s3_set           (set_of(s3.addr)),
       .s3_way           (s3.way),
       .s3_word          (s3_word),
       .head_write_ok    (head_write_ok),
@@ -721,7 +752,7 @@ module dgf_dcache
       .io_load_taken    (request_take && (request_source == REQUEST_IO_LOAD)),
       .io_load_done     (mem.resp_valid && (mem.resp_kind == MEM_READ_IO)),
       .io_load_error    (mem.resp_error),
-      .io_load_line_word(mem.resp_data[io_load_addr[LINE_OFFSET_W-1:3]*XLEN+:XLEN])
+      .io_load_line_word(mem.resp_data[io_load_addr[3]*XLEN+:XLEN])
   );
 
   // a request that leaves the pipe without finishing goes round again
@@ -733,13 +764,12 @@ module dgf_dcache
       (s1.valid && (s1.kind == OP_PTW) && (kill_s1 || !lookup_hit));
 
   // dirty bits
+  // an install clears nothing, because a dirty victim was cleared by its eviction and no store
+  // reaches the way once its miss register has probed it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dirty_bits <= '0;
     end else begin
-      if (install_active && (install_phase == 2'd3)) begin
-        dirty_bits[install_set][install_way] <= 1'b0;
-      end
       if (evict_dirty_clear) begin
         dirty_bits[evict_set][evict_way] <= 1'b0;
       end
@@ -759,6 +789,9 @@ module dgf_dcache
       .allocate_line    (lookup_line),
       .allocate_way     (victim_way),
       .allocate_prefetch(lookup_prefetch),
+      .load_hit         (lookup_load && lookup_hit),
+      .load_hit_set     (lookup_set),
+      .load_hit_way     (hit_way),
       .demote           (late_merge),
       .demote_id        (match_id),
       .prefetch         (mshr_prefetch),

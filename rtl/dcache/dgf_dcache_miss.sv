@@ -11,6 +11,9 @@ module dgf_dcache_miss
     input  line_addr_t                 allocate_line,
     input  dc_way_t                    allocate_way,
     input  logic                       allocate_prefetch,
+    input  logic                       load_hit,
+    input  dc_set_t                    load_hit_set,
+    input  dc_way_t                    load_hit_way,
     input  logic                       demote,
     input  mshr_id_t                   demote_id,
     output logic        [DC_MSHRS-1:0] prefetch,
@@ -69,17 +72,17 @@ module dgf_dcache_miss
   mshr_id_t probe_mshr;
   mshr_id_t install_mshr;
   logic [LINE_BYTES*8-1:0] refill_buffer;
+  logic [DC_MSHRS-1:0] wb_hold;
+  logic [DC_MSHRS-1:0][FillHoldWidth-1:0] hold_count;
 
-  assign install_set = line[install_mshr][PAGE_OFFSET_W-1:LINE_OFFSET_W];
-  assign install_way = way[install_mshr];
   assign install_tag = line[install_mshr][PADDR_W-1:PAGE_OFFSET_W];
-  assign install_row = refill_buffer[install_phase*DcRowBits+:DcRowBits];
+  assign install_row = refill_buffer[DcRowBits-1:0];
   assign install_prefetch = prefetch[install_mshr];
 
   // a victim is looked at once nothing in flight may still write its set
   always_comb begin
     for (int m = 0; m < DC_MSHRS; m++) begin
-      send_ready[m] = (state[m] == MSHR_SEND) && !(wb_busy && (wb_line == line[m]));
+      send_ready[m] = (state[m] == MSHR_SEND) && !(wb_busy && wb_hold[m]);
       evict_pending[m] = (state[m] == MSHR_EVICT);
       check_clear[m] = !(s1_valid && (s1_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W])) &&
           !(s2_valid && (s2_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W])) &&
@@ -105,6 +108,7 @@ module dgf_dcache_miss
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= '{default: MSHR_FREE};
+      hold_count <= '0;
       victim_pointer <= '0;
       miss_event <= 1'b0;
       prefetch <= '0;
@@ -122,9 +126,19 @@ module dgf_dcache_miss
           MSHR_EVICT: if (evict_done && (evict_id == mshr_id_t'(m))) state[m] <= MSHR_SEND;
           MSHR_SEND: if (request_taken && (request_id == mshr_id_t'(m))) state[m] <= MSHR_WAIT;
           MSHR_WAIT: if (line_response && (response_id == mshr_id_t'(m))) state[m] <= MSHR_FILL;
+          // a demand line keeps its way for a while, so the younger misses of a crowded set
+          // cannot evict it before its loads replay
           MSHR_FILL:
           if (install_active && (install_phase == 2'd3) && (install_mshr == mshr_id_t'(m))) begin
-            state[m] <= MSHR_FREE;
+            state[m] <= (prefetch[m] || install_error) ? MSHR_FREE : MSHR_HOLD;
+            hold_count[m] <= FillHoldWidth'(FillHold - 1);
+          end
+          MSHR_HOLD: begin
+            hold_count[m] <= hold_count[m] - 1'b1;
+            if ((hold_count[m] == '0) || (load_hit && (load_hit_way == way[m]) &&
+                (load_hit_set == line[m][PAGE_OFFSET_W-1:LINE_OFFSET_W]))) begin
+              state[m] <= MSHR_FREE;
+            end
           end
           default: ;
         endcase
@@ -143,12 +157,37 @@ module dgf_dcache_miss
     end
   end
 
+  // a line enters the write-back buffer only while a lookup of it cannot allocate (it is dirty
+  // in a reserved way, or valid), so the buffer is compared once, at allocation, and the buffer
+  // keeps its line until it is idle again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_hold <= '0;
+    end else begin
+      if (!wb_busy) wb_hold <= '0;
+      if (allocate) wb_hold[allocate_id] <= wb_busy && (wb_line == allocate_line);
+    end
+  end
+
   // install, four rows from the buffer; a failed fill runs the same steps and writes nothing
+  always_ff @(posedge clk) begin
+    // the set and way are held from the response, which keeps the miss register select off the
+    // data port arbitration
+    if (line_response) begin
+      install_mshr  <= response_id;
+      install_error <= response_error;
+      install_set   <= line[response_id][PAGE_OFFSET_W-1:LINE_OFFSET_W];
+      install_way   <= way[response_id];
+    end
+  end
+
+  // the buffer moves a row down every cycle, so the row to write is always the lowest. it holds
+  // nothing of use outside an install, and an install always starts with a load
   always_ff @(posedge clk) begin
     if (line_response) begin
       refill_buffer <= response_data;
-      install_mshr  <= response_id;
-      install_error <= response_error;
+    end else begin
+      refill_buffer <= {refill_buffer[DcRowBits-1:0], refill_buffer[LINE_BYTES*8-1:DcRowBits]};
     end
   end
 
