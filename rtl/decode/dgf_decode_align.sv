@@ -41,6 +41,7 @@ module dgf_decode_align
   logic [1:0] buffer_present;
   logic stopped;
   logic accept;
+  logic tail_pair;
 
   view_t first;
   view_t second;
@@ -48,6 +49,8 @@ module dgf_decode_align
   view_t incoming;
   logic incoming_present;
   logic [Halfwords-1:0] incoming_live;
+  logic [Halfwords-1:0] incoming_control;
+  logic incoming_branch;
 
   // group result
   logic [OFFSET_BITS-1:0] next_position;
@@ -55,8 +58,6 @@ module dgf_decode_align
   logic second_used;
   logic second_done;
   logic stop;
-  logic first_branch;
-  logic second_branch;
 
   // incoming packet, masked after a predicted exit
   always_comb begin
@@ -69,8 +70,21 @@ module dgf_decode_align
     end
   end
 
+  // a block counts as holding a branch when any fetched halfword could open a control transfer,
+  // whatever the boundaries; the filter may then miss a branch-free block but never gates a branch
+  always_comb begin
+    for (int h = 0; h < Halfwords; h++) begin
+      incoming_control[h] = raw_is_control({16'b0, packet.data[h]});
+    end
+  end
+
+  assign incoming_branch = packet.fault_valid || |(incoming_control & packet.halfword_valid);
   assign incoming_present = packet.valid && !hold && !stopped;
-  assign accept = incoming_present && !buffer_present[1];
+  // a buffer left holding only the two halves of one straddling instruction is emptied by the
+  // next group that advances, so a packet is taken behind it in that cycle
+  assign tail_pair = (buffer_present == 2'b11) && (first.live == Halfwords'(1 << (Halfwords - 1))) &&
+      (second.live == Halfwords'(1)) && ((first.data[Halfwords-1][1:0] == 2'b11) || first.fault);
+  assign accept = incoming_present && (!buffer_present[1] || (tail_pair && advance));
   // no packet is taken in reset, the first cycle of which still sees the old buffer
   assign packet.ready = accept && rst_n;
 
@@ -84,7 +98,7 @@ module dgf_decode_align
     incoming.target     = pred_target;
     incoming.fault      = packet.fault_valid;
     incoming.cause      = packet.fault_cause;
-    incoming.has_branch = 1'b0;
+    incoming.has_branch = incoming_branch;
   end
 
   // window of two packets
@@ -143,8 +157,6 @@ module dgf_decode_align
     ended         = stopped || !first.present || (first.live == '0);
     in_second     = 1'b0;
     offset        = first_low;
-    first_branch  = 1'b0;
-    second_branch = 1'b0;
     second_used   = 1'b0;
     first_done    = 1'b0;
     second_done   = 1'b0;
@@ -241,10 +253,6 @@ module dgf_decode_align
         end
 
         if (slots[i].valid && !slots[i].cut && !slots[i].fault.valid) begin
-          if (raw_is_control(slots[i].raw)) begin
-            if (end_in_second) second_branch = 1'b1;
-            else first_branch = 1'b1;
-          end
           if (end_in_second && !in_second) begin
             first_done = 1'b1;
             in_second  = 1'b1;
@@ -270,10 +278,8 @@ module dgf_decode_align
   always_comb begin
     view_t kept_first;
     view_t kept_second;
-    kept_first             = first;
-    kept_second            = second;
-    kept_first.has_branch  = first.has_branch || first_branch;
-    kept_second.has_branch = second.has_branch || second_branch;
+    kept_first  = first;
+    kept_second = second;
     for (int h = 0; h < Halfwords; h++) begin
       kept_first.live[h]  = first.live[h] && (h >= int'(next_position));
       kept_second.live[h] = second.live[h] && (!second_used || (h >= int'(next_position)));
@@ -340,11 +346,11 @@ module dgf_decode_align
   always_comb begin
     release_valid      = 1'b0;
     release_ftq        = first.ftq;
-    release_has_branch = first.has_branch || first_branch;
+    release_has_branch = first.has_branch;
     if (second_done) begin
       release_valid      = 1'b1;
       release_ftq        = second.ftq;
-      release_has_branch = second_branch;
+      release_has_branch = second.has_branch;
     end else if (first_done) begin
       release_valid = 1'b1;
     end
