@@ -23,7 +23,7 @@ bind dgf_fetch dgf_fetch_chk u_fetch_checker (
     .p1_valid          (p1_valid),
     .p1_gated          (p1_gated),
     .p2_live           (p2_live),
-    .p2_prealloc       (p2_prealloc),
+    .p2_slot           (p2_slot),
     .release_valid     (predict.release_valid),
     .release_ftq       (predict.release_ftq),
     .release_has_branch(predict.release_has_branch)

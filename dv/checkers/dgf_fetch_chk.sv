@@ -25,7 +25,7 @@ module dgf_fetch_chk
     input logic                        p1_valid,
     input logic                        p1_gated,
     input logic                        p2_live,
-    input logic                        p2_prealloc,
+    input ftq_idx_t                    p2_slot,
     input logic                        release_valid,
     input ftq_idx_t                    release_ftq,
     input logic                        release_has_branch
@@ -87,8 +87,7 @@ module dgf_fetch_chk
 
   always_ff @(posedge clk) begin
     p2_gated <= p1_valid && p1_gated;
-    if (p2_live)
-      gated_entry[p2_prealloc?ftq_tail[FTQ_IDX_W-1:0]-1'b1 : ftq_tail[FTQ_IDX_W-1:0]] <= p2_gated;
+    if (p2_live) gated_entry[p2_slot] <= p2_gated;
   end
 
   a_filter_hides_no_branch :

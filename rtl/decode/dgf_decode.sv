@@ -54,10 +54,12 @@ module dgf_decode
   logic [DECODE_WIDTH-1:0] merged_call;
   logic [DECODE_WIDTH-1:0] merged_return;
   logic [DECODE_WIDTH-1:0][FETCH_OFFSET_W-1:1] merged_offset;
+  logic [DECODE_WIDTH-1:0] merged_straddle;
   logic redirect;
   vaddr_t redirect_pc;
   ftq_idx_t redirect_ftq;
   logic redirect_taken;
+  logic redirect_straddle;
   logic redirect_call;
   vaddr_t redirect_link;
 
@@ -68,6 +70,7 @@ module dgf_decode
   logic [DECODE_WIDTH-1:0] packed_call;
   logic [DECODE_WIDTH-1:0] packed_return;
   logic [DECODE_WIDTH-1:0][FETCH_OFFSET_W-1:1] packed_offset;
+  logic [DECODE_WIDTH-1:0] packed_straddle;
 
   // flow control
   logic kill;
@@ -79,6 +82,7 @@ module dgf_decode
   logic [DECODE_WIDTH-1:0] out_call;
   logic [DECODE_WIDTH-1:0] out_return;
   logic [DECODE_WIDTH-1:0][FETCH_OFFSET_W-1:1] out_offset;
+  logic [DECODE_WIDTH-1:0] out_straddle;
   logic d2_advance;
   logic d1_advance;
   logic redirect_pending;
@@ -226,34 +230,38 @@ module dgf_decode
     vaddr_t exit_target;
     ftq_idx_t end_ftq;
     logic [FETCH_OFFSET_W-1:1] end_offset;
+    logic end_straddle;
 
-    merged         = '0;
-    merged_valid   = '0;
-    merged_record  = '0;
-    merged_jalr    = '0;
-    merged_call    = '0;
-    merged_return  = '0;
-    merged_offset  = '0;
-    second_half    = '0;
-    stop_after     = 1'b0;
-    redirect       = 1'b0;
-    redirect_pc    = '0;
-    redirect_ftq   = '0;
-    redirect_taken = 1'b0;
-    redirect_call  = 1'b0;
-    redirect_link  = '0;
+    merged            = '0;
+    merged_valid      = '0;
+    merged_record     = '0;
+    merged_jalr       = '0;
+    merged_call       = '0;
+    merged_return     = '0;
+    merged_offset     = '0;
+    merged_straddle   = '0;
+    second_half       = '0;
+    stop_after        = 1'b0;
+    redirect          = 1'b0;
+    redirect_pc       = '0;
+    redirect_ftq      = '0;
+    redirect_taken    = 1'b0;
+    redirect_straddle = 1'b0;
+    redirect_call     = 1'b0;
+    redirect_link     = '0;
 
     for (int i = 0; i < DECODE_WIDTH; i++) begin
       if (d2_valid && d2_slots[i].valid && !second_half[i] && !stop_after) begin
-        op          = single[i];
-        exit        = d2_slots[i].exit;
-        exit_target = slot_target[i];
-        end_ftq     = d2_slots[i].ftq;
-        end_offset  = d2_slots[i].end_offset;
-        length      = d2_slots[i].rvc ? 32'd2 : 32'd4;
-        fuse        = 1'b0;
-        kind        = FUSE_NONE;
-        combined    = '0;
+        op           = single[i];
+        exit         = d2_slots[i].exit;
+        exit_target  = slot_target[i];
+        end_ftq      = d2_slots[i].ftq;
+        end_offset   = d2_slots[i].end_offset;
+        end_straddle = d2_slots[i].end_second && !d2_slots[i].start_second;
+        length       = d2_slots[i].rvc ? 32'd2 : 32'd4;
+        fuse         = 1'b0;
+        kind         = FUSE_NONE;
+        combined     = '0;
 
         // illegal encodings and faults become macro-ops that only trap
         if (d2_slots[i].fault.valid) begin
@@ -345,6 +353,8 @@ module dgf_decode
             exit_target = slot_target[(i+1)%DECODE_WIDTH];
             end_ftq = d2_slots[(i+1)%DECODE_WIDTH].ftq;
             end_offset = d2_slots[(i+1)%DECODE_WIDTH].end_offset;
+            end_straddle = d2_slots[(i+1)%DECODE_WIDTH].end_second &&
+                !d2_slots[(i+1)%DECODE_WIDTH].start_second;
             length = length + (d2_slots[(i+1)%DECODE_WIDTH].rvc ? 32'd2 : 32'd4);
             unique case (kind)
               FUSE_LUI_ADDI: begin
@@ -424,19 +434,21 @@ module dgf_decode
             op.pred.taken  = 1'b1;
             op.pred.target = target;
             if (!exit || (exit_target != target)) begin
-              redirect       = 1'b1;
-              redirect_pc    = target;
-              redirect_ftq   = end_ftq;
-              redirect_taken = 1'b1;
-              redirect_call  = op.rd_valid && rd_link;
-              redirect_link  = fall_through;
-              stop_after     = 1'b1;
+              redirect          = 1'b1;
+              redirect_pc       = target;
+              redirect_ftq      = end_ftq;
+              redirect_taken    = 1'b1;
+              redirect_straddle = end_straddle;
+              redirect_call     = op.rd_valid && rd_link;
+              redirect_link     = fall_through;
+              stop_after        = 1'b1;
             end
           end else if (op.f.fu == FU_BRANCH) begin
             op.pred.taken    = exit;
             op.pred.target   = exit ? exit_target : fall_through;
             merged_record[i] = 1'b1;
-            merged_offset[i] = end_offset;
+            merged_offset[i] = end_straddle ? '1 : end_offset;
+            merged_straddle[i] = end_straddle;
             if (op.f.br_cond == BR_JALR) begin
               merged_jalr[i]   = 1'b1;
               merged_call[i]   = op.rd_valid && rd_link;
@@ -445,12 +457,13 @@ module dgf_decode
             stop_after = 1'b1;
           end else if (exit && !d2_slots[i].fault.valid) begin
             // predicted taken at an instruction that never jumps
-            redirect       = 1'b1;
-            redirect_pc    = fall_through;
-            redirect_ftq   = end_ftq;
-            redirect_taken = 1'b0;
-            redirect_link  = fall_through;
-            stop_after     = 1'b1;
+            redirect          = 1'b1;
+            redirect_pc       = fall_through;
+            redirect_ftq      = end_ftq;
+            redirect_taken    = 1'b0;
+            redirect_straddle = end_straddle;
+            redirect_link     = fall_through;
+            stop_after        = 1'b1;
           end
         end
         merged[i] = op;
@@ -461,24 +474,26 @@ module dgf_decode
   // close up the holes left by fused pairs
   always_comb begin
     int count;
-    packed_ops    = '0;
-    packed_valid  = '0;
-    packed_record = '0;
-    packed_jalr   = '0;
-    packed_call   = '0;
-    packed_return = '0;
-    packed_offset = '0;
-    count         = 0;
+    packed_ops      = '0;
+    packed_valid    = '0;
+    packed_record   = '0;
+    packed_jalr     = '0;
+    packed_call     = '0;
+    packed_return   = '0;
+    packed_offset   = '0;
+    packed_straddle = '0;
+    count           = 0;
     for (int i = 0; i < DECODE_WIDTH; i++) begin
       if (merged_valid[i]) begin
-        packed_ops[count]    = merged[i];
-        packed_valid[count]  = 1'b1;
-        packed_record[count] = merged_record[i];
-        packed_jalr[count]   = merged_jalr[i];
-        packed_call[count]   = merged_call[i];
-        packed_return[count] = merged_return[i];
-        packed_offset[count] = merged_offset[i];
-        count                = count + 1;
+        packed_ops[count]      = merged[i];
+        packed_valid[count]    = 1'b1;
+        packed_record[count]   = merged_record[i];
+        packed_jalr[count]     = merged_jalr[i];
+        packed_call[count]     = merged_call[i];
+        packed_return[count]   = merged_return[i];
+        packed_offset[count]   = merged_offset[i];
+        packed_straddle[count] = merged_straddle[i];
+        count                  = count + 1;
       end
     end
   end
@@ -508,6 +523,7 @@ module dgf_decode
       out_call   <= packed_call;
       out_return <= packed_return;
       out_offset <= packed_offset;
+      out_straddle <= packed_straddle;
     end
   end
 
@@ -521,8 +537,10 @@ module dgf_decode
       predict.record_jalr[i] = out_jalr[i];
       predict.record_call[i] = out_call[i];
       predict.record_return[i] = out_return[i];
-      predict.record_ftq[i] = out_ops[i].pred.ftq;
+      // the first block of a straddling branch is the one before its last halfword's block
+      predict.record_ftq[i] = out_ops[i].pred.ftq - ftq_idx_t'(out_straddle[i]);
       predict.record_offset[i] = out_offset[i];
+      predict.record_straddle[i] = out_straddle[i];
       macro.op[i] = out_ops[i];
       macro.op[i].pred.brq_valid = out_record[i];
       macro.op[i].pred.brq = predict.record_idx[i];
@@ -554,6 +572,7 @@ module dgf_decode
       predict.redirect_pc    <= redirect_pc;
       predict.redirect_ftq   <= redirect_ftq;
       predict.redirect_taken <= redirect_taken;
+      predict.redirect_straddle <= redirect_straddle;
       predict.redirect_call  <= redirect_call;
       predict.redirect_link  <= redirect_link;
     end

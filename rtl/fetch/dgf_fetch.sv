@@ -92,6 +92,9 @@ module dgf_fetch
   vaddr_t p1_pc;
   logic p1_gated;
   logic p1_prealloc;
+  ftq_idx_t p1_slot;
+  logic p1_live;
+  logic p1_allocate;
   // p1 compares tags; the set fields were the array addresses
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_t p1_lookup;
@@ -103,6 +106,7 @@ module dgf_fetch
   offset_t p1_exit;
   kind_e p1_kind;
   target_t p1_target;
+  logic p1_straddle;
 
   // branch-free filter
   logic filter_hit;
@@ -111,8 +115,11 @@ module dgf_fetch
 
   // p2
   logic p2_valid;
-  vaddr_t p2_pc;
-  logic p2_prealloc;
+  block_t p2_block;
+  ftq_idx_t p2_slot;
+  logic p2_stub;
+  logic p2_straddle;
+  logic p2_exit_taken;
   logic p2_hit;
   target_t p2_btb_target;
   logic p2_live;
@@ -121,6 +128,15 @@ module dgf_fetch
   kind_e p2_kind;
   target_t p2_target;
   vaddr_t p2_target_pc;
+
+  // a taken branch that straddles into the next block: that block follows as a stub whose exit is
+  // at its first halfword, and takes the queue state of the block before it
+  logic stub_next;
+  logic stub_allocate;
+  target_t stub_target;
+  hist_t stub_hist;
+  logic [RAS_IDX_W-1:0] stub_ras_pointer;
+  target_t stub_ras_top;
 
   // arrays
   logic btb_read;
@@ -159,6 +175,7 @@ module dgf_fetch
   ftq_pointer_t tail;
   ftq_pointer_t used;
   ftq_pointer_t redirect_slot;
+  logic send_from_p1;
   // a released block trains the filter from its address and prediction alone
   /* verilator lint_off UNUSEDSIGNAL */
   ftq_entry_t release_entry;
@@ -179,9 +196,11 @@ module dgf_fetch
 
   // training stage
   logic fix_valid;
+  logic fix_take;
   logic fix_load;
   logic fix_remove;
   logic fix_call;
+  logic fix_straddle;
   target_t fix_end;
   target_t fix_target;
   logic a_issued;
@@ -286,7 +305,8 @@ module dgf_fetch
 
   // decode repair from the redirecting block's entry
   assign decode_entry = meta_entry;
-  assign decode_end = predict.redirect_link.addr[VADDR_W-1:1] - 1'b1;
+  assign decode_end = predict.redirect_link.addr[VADDR_W-1:1] -
+      target_t'({predict.redirect_straddle, !predict.redirect_straddle});
   assign decode_hist = predict.redirect_taken ? push_history(
       decode_entry.hist, decode_end, predict.redirect_pc.addr[VADDR_W-1:1]
   ) : decode_entry.hist;
@@ -299,7 +319,7 @@ module dgf_fetch
     else if (decode_redirect) hist_base = decode_hist;
     else hist_base = hist_q;
     if (p2_taken && !any_redirect) begin
-      p0_hist = push_history(hist_base, {p2_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p2_exit}, p2_target);
+      p0_hist = push_history(hist_base, {p2_block, p2_exit}, p2_target);
     end else begin
       p0_hist = hist_base;
     end
@@ -315,8 +335,8 @@ module dgf_fetch
 
   // p0: pick the next block
   assign used = tail - head;
-  assign space_ok = (used + ftq_pointer_t'(p1_valid) + ftq_pointer_t'(p2_valid)) <
-      ftq_pointer_t'(FTQ_DEPTH);
+  // one entry is kept back for a stub that follows a block whose p1 successor was not launched
+  assign space_ok = (used + ftq_pointer_t'(p1_valid)) < ftq_pointer_t'(FTQ_DEPTH - 1);
   assign p0_wants = any_redirect || space_ok;
 
   always_comb begin
@@ -390,6 +410,7 @@ module dgf_fetch
       p1_pc       <= p0_pc;
       p1_gated    <= p0_gated;
       p1_prealloc <= p0_prealloc;
+      p1_slot     <= redirect_slot[FTQ_IDX_W-1:0];
       p1_lookup   <= p0_lookup;
     end
   end
@@ -446,29 +467,37 @@ module dgf_fetch
     p1_indirect_hit = !p1_gated && (indirect_entry.tag == p1_lookup.indirect_tag);
   end
 
-  // first taken branch at or after the block start
+  // first taken branch at or after the block start. Each candidate is weighed against the others
+  // in parallel, and the winner drives an and-or select, so the late direction bits pass through
+  // two gates rather than an exit encoder and an index mux.
   always_comb begin
-    logic [SLOTS-1:0] taken_at;
-    int chosen;
-    taken_at = '0;
-    chosen   = 0;
+    logic [BTB_SLOTS-1:0] taken;
+    logic [BTB_SLOTS-1:0] first;
+    logic [BTB_SLOTS-1:0][BTB_SLOTS-1:0] ahead;
     for (int c = 0; c < BTB_SLOTS; c++) begin
-      if (p1_candidates[c].valid &&
+      taken[c] = p1_candidates[c].valid &&
           (p1_candidates[c].offset >= p1_pc.addr[FETCH_OFFSET_W-1:1]) &&
-          ((p1_candidates[c].kind != KIND_COND) || p1_direction[p1_candidates[c].offset])) begin
-        taken_at[p1_candidates[c].offset] = 1'b1;
+          ((p1_candidates[c].kind != KIND_COND) || p1_direction[p1_candidates[c].offset]);
+      for (int d = 0; d < BTB_SLOTS; d++) begin
+        ahead[c][d] = (d != c) && ((p1_candidates[d].offset < p1_candidates[c].offset) ||
+                                   ((p1_candidates[d].offset == p1_candidates[c].offset) && (d < c)));
       end
     end
-    p1_exit = '0;
-    for (int s = SLOTS - 1; s >= 0; s--) begin
-      if (taken_at[s]) p1_exit = offset_t'(s);
+    for (int c = 0; c < BTB_SLOTS; c++) begin
+      first[c] = taken[c] && ((taken & ahead[c]) == '0);
     end
-    for (int c = BTB_SLOTS - 1; c >= 0; c--) begin
-      if (p1_candidates[c].valid && (p1_candidates[c].offset == p1_exit)) chosen = c;
+    p1_hit      = (taken != '0);
+    p1_exit     = '0;
+    p1_kind     = kind_e'('0);
+    p1_target   = '0;
+    p1_straddle = 1'b0;
+    for (int c = 0; c < BTB_SLOTS; c++) begin
+      p1_exit = p1_exit | (first[c] ? p1_candidates[c].offset : '0);
+      p1_kind = kind_e'(p1_kind | (first[c] ? p1_candidates[c].kind : kind_e'('0)));
+      p1_target = p1_target | (first[c] ? p1_candidates[c].target : '0);
+      p1_straddle = p1_straddle || (first[c] && (p1_candidates[c].offset == '1) &&
+                                    btb_ways[c>>1].payload[STRADDLE_BIT]);
     end
-    p1_hit    = (taken_at != '0);
-    p1_kind   = p1_candidates[chosen].kind;
-    p1_target = p1_candidates[chosen].target;
     if (((p1_kind == KIND_INDIRECT) || (p1_kind == KIND_INDIRECT_CALL)) && p1_indirect_hit) begin
       p1_target = indirect_entry.target;
     end
@@ -494,19 +523,37 @@ module dgf_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       p2_valid <= 1'b0;
+      p2_stub  <= 1'b0;
     end else begin
-      p2_valid <= p1_valid && !any_redirect && !p2_taken;
+      p2_valid <= p1_live || stub_next;
+      p2_stub  <= stub_next;
     end
   end
 
+  // a block that survives p1 takes its queue entry and can go to the icache at once
+  assign p1_live = p1_valid && !any_redirect && (!p2_taken || p2_straddle);
+  assign p1_allocate = p1_live && !p1_prealloc;
+  assign stub_next = p2_taken && p2_straddle;
+  assign stub_allocate = stub_next && !p1_valid;
+
   always_ff @(posedge clk) begin
+    if (p1_valid || stub_next) begin
+      p2_slot     <= (p1_prealloc && !stub_next) ? p1_slot : tail[FTQ_IDX_W-1:0];
+      p2_hit      <= p1_hit && !stub_next;
+      p2_straddle <= p1_straddle && !stub_next;
+    end
     if (p1_valid) begin
-      p2_pc         <= p1_pc;
-      p2_prealloc   <= p1_prealloc;
-      p2_hit        <= p1_hit;
+      p2_block      <= p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
       p2_exit       <= p1_exit;
       p2_kind       <= p1_kind;
       p2_btb_target <= p1_target;
+    end
+    // the stub keeps its own target and queue state off the p1 to p2 path
+    if (stub_next) begin
+      stub_target      <= p2_target;
+      stub_hist        <= hist_q;
+      stub_ras_pointer <= ras_pointer;
+      stub_ras_top     <= ras_top;
     end
   end
 
@@ -514,6 +561,7 @@ module dgf_fetch
   always_comb begin
     p2_live = p2_valid && !any_redirect;
     p2_taken = p2_live && p2_hit;
+    p2_exit_taken = p2_stub || (p2_hit && !p2_straddle);
     p2_target = (p2_kind == KIND_RETURN) ? ras_top : p2_btb_target;
     p2_target_pc = pc_of(p2_target);
   end
@@ -523,12 +571,13 @@ module dgf_fetch
   assign ras_pop  = p2_taken && (p2_kind == KIND_RETURN);
 
   always_comb begin
-    ras_repair         = 1'b0;
+    ras_repair = 1'b0;
     ras_repair_pointer = repair_record.ras_pointer;
-    ras_repair_top     = repair_record.ras_top;
-    ras_repair_push    = 1'b0;
-    ras_repair_pop     = 1'b0;
-    ras_repair_link    = {repair_record.block, repair_record.offset} + 1'b1;
+    ras_repair_top = repair_record.ras_top;
+    ras_repair_push = 1'b0;
+    ras_repair_pop = 1'b0;
+    ras_repair_link    = {repair_record.block, repair_record.offset} +
+        target_t'({repair_record.straddle, !repair_record.straddle});
     if (decode_redirect) begin
       ras_repair         = 1'b1;
       ras_repair_pointer = decode_entry.ras_pointer;
@@ -549,7 +598,7 @@ module dgf_fetch
       .clear_index   (walk_index[RAS_IDX_W-1:0]),
       .push          (ras_push),
       .pop           (ras_pop),
-      .push_target   ({p2_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p2_exit} + 1'b1),
+      .push_target   ({p2_block, p2_exit} + target_t'({p2_straddle, !p2_straddle})),
       .repair        (ras_repair),
       .repair_pointer(ras_repair_pointer),
       .repair_top    (ras_repair_top),
@@ -578,40 +627,50 @@ module dgf_fetch
         tail <= redirect_slot + 1'b1;
         send <= (ftq.ready) ? redirect_slot + 1'b1 : redirect_slot;
       end else begin
-        if (p2_live && !p2_prealloc) tail <= tail + 1'b1;
+        if (p1_allocate || stub_allocate) tail <= tail + 1'b1;
         if (ftq.valid && ftq.ready) send <= send + 1'b1;
       end
     end
   end
 
-  // entry writes: the redirect block at once, predictions from p2
+  // entry writes: the address when the block is allocated, the prediction from p2
   always_ff @(posedge clk) begin
     if (any_redirect) begin
       entries[redirect_slot[FTQ_IDX_W-1:0]].pc_invalid <= redirect_pc.invalid;
       entries[redirect_slot[FTQ_IDX_W-1:0]].pc         <= redirect_pc.addr[VADDR_W-1:1];
       entries[redirect_slot[FTQ_IDX_W-1:0]].pred_valid <= 1'b0;
-    end else if (p2_live) begin
-      // a preallocated block is the newest entry
-      entries[p2_prealloc?tail[FTQ_IDX_W-1:0]-1'b1 : tail[FTQ_IDX_W-1:0]] <= '{
-          pc_invalid: p2_pc.invalid,
-          pc: p2_pc.addr[VADDR_W-1:1],
-          pred_valid: 1'b1,
-          pred_taken: p2_taken,
-          pred_offset: p2_exit,
-          pred_target: p2_target,
-          hist: hist_q,
-          ras_pointer: ras_pointer,
-          ras_top: ras_top
-      };
+    end else begin
+      if (p1_allocate) begin
+        entries[tail[FTQ_IDX_W-1:0]].pc_invalid <= p1_pc.invalid;
+        entries[tail[FTQ_IDX_W-1:0]].pc         <= p1_pc.addr[VADDR_W-1:1];
+      end
+      // p1 is empty only when the launch after the block failed, which leaves next_pc_q on the stub
+      if (stub_allocate) begin
+        entries[tail[FTQ_IDX_W-1:0]].pc_invalid <= next_pc_q.invalid;
+        entries[tail[FTQ_IDX_W-1:0]].pc         <= next_pc_q.addr[VADDR_W-1:1];
+      end
+      if (p2_live) begin
+        entries[p2_slot].pred_valid  <= 1'b1;
+        entries[p2_slot].pred_taken  <= p2_exit_taken;
+        entries[p2_slot].pred_offset <= p2_stub ? '0 : p2_exit;
+        entries[p2_slot].pred_target <= p2_stub ? stub_target : p2_target;
+        entries[p2_slot].hist        <= p2_stub ? stub_hist : hist_q;
+        entries[p2_slot].ras_pointer <= p2_stub ? stub_ras_pointer : ras_pointer;
+        entries[p2_slot].ras_top     <= p2_stub ? stub_ras_top : ras_top;
+      end
     end
   end
 
   // toward the icache
   // no block is offered in reset, the first cycle of which still sees the old queue
-  assign ftq.valid = rst_n && out_of_reset && (any_redirect || (send != tail));
+  // an empty queue passes the block in p1 straight on, a cycle before its prediction is made
+  assign send_from_p1 = p1_allocate && (send == tail);
+  assign ftq.valid = rst_n && out_of_reset && (any_redirect || (send != tail) || send_from_p1);
   always_comb begin
     if (any_redirect) begin
       ftq.pc = redirect_pc;
+    end else if (send_from_p1) begin
+      ftq.pc = p1_pc;
     end else begin
       ftq.pc.invalid = entries[send[FTQ_IDX_W-1:0]].pc_invalid;
       ftq.pc.addr    = {entries[send[FTQ_IDX_W-1:0]].pc, 1'b0};
@@ -623,10 +682,10 @@ module dgf_fetch
   // prediction joins its packet in decode; the block sent at a redirect reaches decode while its
   // prediction is still in p2, so that prediction bypasses the queue
   always_comb begin
-    if (p2_live && p2_prealloc && (predict.read_ftq == tail[FTQ_IDX_W-1:0] - 1'b1)) begin
-      predict.pred_taken  = p2_taken;
-      predict.pred_offset = p2_exit;
-      predict.pred_target = p2_target_pc;
+    if (p2_live && (predict.read_ftq == p2_slot)) begin
+      predict.pred_taken  = p2_exit_taken;
+      predict.pred_offset = p2_stub ? '0 : p2_exit;
+      predict.pred_target = pc_of(p2_stub ? stub_target : p2_target);
     end else begin
       predict.pred_taken  = entries[predict.read_ftq].pred_taken;
       predict.pred_offset = entries[predict.read_ftq].pred_offset;
@@ -644,11 +703,12 @@ module dgf_fetch
       predict.record_ready[i] = !records_full && rst_n;
       predict.record_idx[i]   = allocate_index;
       if (predict.record_valid[i]) begin
-        allocate_record.offset = predict.record_offset[i];
-        allocate_record.jalr   = predict.record_jalr[i];
-        allocate_record.call   = predict.record_call[i];
-        allocate_record.ret    = predict.record_return[i];
-        record_allocate        = !records_full && !backend_redirect;
+        allocate_record.offset   = predict.record_offset[i];
+        allocate_record.straddle = predict.record_straddle[i];
+        allocate_record.jalr     = predict.record_jalr[i];
+        allocate_record.call     = predict.record_call[i];
+        allocate_record.ret      = predict.record_return[i];
+        record_allocate          = !records_full && !backend_redirect;
         if (!predict.redirect_valid) meta_index = predict.record_ftq[i];
       end
     end
@@ -685,12 +745,19 @@ module dgf_fetch
 
   // training: a record is read, waits in t for an array read slot, and writes the arrays from w
   // in the cycle after its read
-  assign t_lookup    = lookup_of(t_item.block, t_item.hist, !t_item.from_decode);
-  assign w_lookup    = lookup_of(w_item.block, w_item.hist, !w_item.from_decode);
-  assign train_grant = t_valid && !any_redirect && (!p0_wants || (t_wait == 2'(WaitLimit)));
+  assign t_lookup = lookup_of(t_item.block, t_item.hist, !t_item.from_decode);
+  assign w_lookup = lookup_of(w_item.block, w_item.hist, !w_item.from_decode);
   assign t_free_next = !t_valid || train_grant;
-  assign fix_load    = fix_valid && !a_issued && t_free_next;
-  assign train_read  = train_available && !a_issued && !fix_valid && t_free_next;
+  assign fix_load = fix_valid && !a_issued && t_free_next;
+  assign train_read = train_available && !a_issued && !fix_valid && t_free_next;
+
+  // a waiting fix hurries the item ahead of it, so that jumps missed close together keep their fixes
+  assign train_grant = t_valid && !any_redirect &&
+      (!p0_wants || (t_wait == 2'(WaitLimit)) || t_item.from_decode || fix_valid);
+
+  // a fix still waiting is kept and a newer one dropped, so a run of jumps missed one after
+  // another is learned from the front and no jump loses its fix every time round
+  assign fix_take = decode_redirect && (!fix_valid || fix_load);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -706,7 +773,7 @@ module dgf_fetch
       else if (train_grant) t_valid <= 1'b0;
       if (!t_valid || train_grant) t_wait <= '0;
       else if (t_wait != 2'(WaitLimit)) t_wait <= t_wait + 1'b1;
-      if (decode_redirect) fix_valid <= 1'b1;
+      if (fix_take) fix_valid <= 1'b1;
       else if (fix_load) fix_valid <= 1'b0;
     end
   end
@@ -720,6 +787,7 @@ module dgf_fetch
       t_item.remove <= 1'b0;
       t_item.block <= read_record.block;
       t_item.offset <= read_record.offset;
+      t_item.straddle <= read_record.straddle;
       t_item.kind        <= !read_record.jalr ? KIND_COND : read_record.call ? KIND_INDIRECT_CALL :
           read_record.ret ? KIND_RETURN : KIND_INDIRECT;
       t_item.taken <= read_record.jalr || train_taken;
@@ -730,6 +798,7 @@ module dgf_fetch
       t_item.remove      <= fix_remove;
       t_item.block       <= fix_end[TARGET_W-1:OFFSET_W];
       t_item.offset      <= fix_end[OFFSET_W-1:0];
+      t_item.straddle    <= fix_straddle;
       t_item.kind        <= fix_call ? KIND_CALL : KIND_JUMP;
       t_item.taken       <= !fix_remove;
       t_item.target      <= fix_target;
@@ -739,9 +808,10 @@ module dgf_fetch
 
   // btb fix after a decode redirect
   always_ff @(posedge clk) begin
-    if (decode_redirect) begin
+    if (fix_take) begin
       fix_remove <= !predict.redirect_taken;
       fix_call   <= predict.redirect_call;
+      fix_straddle <= predict.redirect_straddle;
       fix_end    <= decode_end;
       fix_target <= predict.redirect_pc.addr[VADDR_W-1:1];
     end

@@ -36,7 +36,11 @@ package dgf_fetch_pkg;
     target_t target;
   } btb_branch_t;
 
-  // a way holds one long entry or two short entries of the same block
+  // a way holds one long entry or two short entries of the same block. A long entry is valid by
+  // its format alone, and the top payload bit marks the way's entry at offset 15 as a branch that
+  // ends in the next block.
+  localparam int STRADDLE_BIT = 54;
+
   typedef struct packed {
     logic                 long_format;
     logic [BTB_TAG_W-1:0] tag;
@@ -100,6 +104,7 @@ package dgf_fetch_pkg;
     logic    remove;
     block_t  block;
     offset_t offset;
+    logic    straddle;
     kind_e   kind;
     logic    taken;
     target_t target;
@@ -110,6 +115,7 @@ package dgf_fetch_pkg;
   typedef struct packed {
     block_t               block;
     offset_t              offset;
+    logic                 straddle;
     logic                 jalr;
     logic                 call;
     logic                 ret;
@@ -170,7 +176,7 @@ package dgf_fetch_pkg;
   function automatic btb_branch_t long_entry(btb_way_t way);
     btb_branch_t branch;
     branch = btb_branch_t'(way.payload);
-    branch.valid = branch.valid && way.long_format;
+    branch.valid = way.long_format;
     return branch;
   endfunction
 

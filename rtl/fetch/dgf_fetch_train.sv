@@ -89,20 +89,26 @@ module dgf_fetch_train
     if (item.remove) begin
       if (found) begin
         btb_write = 1'b1;
-        if (found_long) btb_write_ways[found_way].payload[54] = 1'b0;
-        else btb_write_ways[found_way].payload[found_slot*20+19] = 1'b0;
+        if (found_long) begin
+          btb_write_ways[found_way].long_format = 1'b0;
+          btb_write_ways[found_way].payload     = '0;
+        end else begin
+          btb_write_ways[found_way].payload[found_slot*20+19] = 1'b0;
+        end
       end
     end else if (found && (item.taken || (item.kind != KIND_COND))) begin
       // a branch that fell through says nothing of its target
       if (found_long) begin
         long_branch = long_entry(btb_ways[found_way]);
-        if (long_branch.kind != item.kind || long_branch.target != stored_target) begin
+        if (long_branch.kind != item.kind || long_branch.target != stored_target ||
+            btb_ways[found_way].payload[STRADDLE_BIT] != item.straddle) begin
           btb_write = 1'b1;
           btb_write_ways[found_way].payload = 55'(wanted_long);
         end
       end else begin
         short_branch = short_entry(btb_ways[found_way], found_slot);
-        if (short_branch.kind != item.kind || short_branch.delta != delta || !fits) begin
+        if (short_branch.kind != item.kind || short_branch.delta != delta || !fits ||
+            ((item.offset == '1) && (btb_ways[found_way].payload[STRADDLE_BIT] != item.straddle))) begin
           btb_write = 1'b1;
           if (fits) begin
             btb_write_ways[found_way].payload[found_slot*20+:20] = wanted_short;
@@ -152,7 +158,14 @@ module dgf_fetch_train
           btb_write_ways[victim].long_format = 1'b1;
           btb_write_ways[victim].payload     = 55'(wanted_long);
         end
+        found_way = victim;
       end
+    end
+
+    // the flag of the written way follows the entry at offset 15, and a long entry alone
+    if (btb_write && !item.remove &&
+        (btb_write_ways[found_way].long_format || (item.offset == '1))) begin
+      btb_write_ways[found_way].payload[STRADDLE_BIT] = item.straddle;
     end
   end
 

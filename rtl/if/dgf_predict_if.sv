@@ -12,7 +12,8 @@ interface dgf_predict_if;
   vaddr_t                                            pred_target;
 
   // branch records for conditional branches and jalr, in program order, at most one a cycle;
-  // a record is made when valid and ready meet, and record_idx names it in that cycle
+  // a record is made when valid and ready meet, and record_idx names it in that cycle. A branch
+  // that straddles two blocks is recorded in its first block at offset 15, with record_straddle.
   logic     [  DECODE_WIDTH-1:0]                     record_valid;
   logic     [  DECODE_WIDTH-1:0]                     record_ready;
   logic     [  DECODE_WIDTH-1:0][     BRQ_IDX_W-1:0] record_idx;
@@ -21,6 +22,7 @@ interface dgf_predict_if;
   logic     [  DECODE_WIDTH-1:0]                     record_return;
   logic     [  DECODE_WIDTH-1:0][     FTQ_IDX_W-1:0] record_ftq;
   logic     [  DECODE_WIDTH-1:0][FETCH_OFFSET_W-1:1] record_offset;
+  logic     [  DECODE_WIDTH-1:0]                     record_straddle;
 
   // decode-time redirect of a direct jump or a missed call/return
   logic                                              redirect_valid;
@@ -32,6 +34,8 @@ interface dgf_predict_if;
   // set for a taken jump ending just before redirect_link; clear when the
   // block's predicted exit was wrong and fetch resumes in order at redirect_pc
   logic                                              redirect_taken;
+  // the instruction ending just before redirect_link straddles two blocks
+  logic                                              redirect_straddle;
 
   // a block fully decoded leaves the ftq with every older one; has_branch trains the filter
   logic                                              release_valid;
@@ -52,6 +56,7 @@ interface dgf_predict_if;
       input record_return,
       input record_ftq,
       input record_offset,
+      input record_straddle,
       input redirect_valid,
       input redirect_pc,
       input redirect_ftq,
@@ -59,6 +64,7 @@ interface dgf_predict_if;
       input redirect_return,
       input redirect_link,
       input redirect_taken,
+      input redirect_straddle,
       input release_valid,
       input release_ftq,
       input release_has_branch
@@ -77,6 +83,7 @@ interface dgf_predict_if;
       output record_return,
       output record_ftq,
       output record_offset,
+      output record_straddle,
       output redirect_valid,
       output redirect_pc,
       output redirect_ftq,
@@ -84,6 +91,7 @@ interface dgf_predict_if;
       output redirect_return,
       output redirect_link,
       output redirect_taken,
+      output redirect_straddle,
       output release_valid,
       output release_ftq,
       output release_has_branch

@@ -373,6 +373,7 @@ module tb_decode;
     bit       ret;
     ftq_idx_t ftq;
     bit [3:0] offset;
+    bit       straddle;
   } record_t;
   record_t records[$];
   brq_idx_t next_record;
@@ -395,6 +396,7 @@ module tb_decode;
   bit [47:0] expect_redirect_link;
   bit expect_redirect_taken;
   bit expect_redirect_call;
+  bit expect_redirect_straddle;
   ftq_idx_t expect_redirect_ftq;
   bit [1:0] model_fs;
   bit [2:0] model_frm;
@@ -411,6 +413,9 @@ module tb_decode;
     bit         rvc_ok;
     int         end_block;
     bit [3:0]   end_offset;
+    // a wide instruction whose halves lie in two blocks
+    bit         straddle;
+    int         start_block;
     bit         exit;
     bit [47:0]  exit_target;
     int         next_block;
@@ -427,6 +432,7 @@ module tb_decode;
     int nb;
     f = '{cause: EXC_INSN_ACCESS, default: 0};
     f.end_block = block;
+    f.start_block = block;
     if (sent[block].fault) begin
       f.fault = 1;
       f.cause = sent[block].cause;
@@ -462,6 +468,7 @@ module tb_decode;
       f.raw = {read_half(pc + 2), f.raw[15:0]};
       f.insn = f.raw;
       f.end_offset = 0;
+      f.straddle = 1;
       checked_straddles++;
     end
     f.exit = sent[f.end_block].taken && (f.end_offset == sent[f.end_block].exit);
@@ -574,6 +581,8 @@ module tb_decode;
     bit exit;
     bit [47:0] exit_target;
     int end_block;
+    bit end_straddle;
+    int start_block;
     bit [3:0] end_offset;
     bit record;
     record_t rec;
@@ -624,12 +633,13 @@ module tb_decode;
       checked_illegal++;
       exit = f.exit;
       if (exit) begin
-        expect_redirect       = 1;
-        expect_redirect_pc    = walk_pc + (f.rvc ? 2 : 4);
-        expect_redirect_link  = expect_redirect_pc;
-        expect_redirect_taken = 0;
-        expect_redirect_call  = 0;
-        expect_redirect_ftq   = sent[f.end_block].ftq;
+        expect_redirect          = 1;
+        expect_redirect_pc       = walk_pc + (f.rvc ? 2 : 4);
+        expect_redirect_link     = expect_redirect_pc;
+        expect_redirect_taken    = 0;
+        expect_redirect_call     = 0;
+        expect_redirect_straddle = f.straddle;
+        expect_redirect_ftq      = sent[f.end_block].ftq;
       end
       advance_walk(f);
       if (exit) walk_pc = expect_redirect_pc;
@@ -637,16 +647,18 @@ module tb_decode;
     end
     if (op.fault.valid) fail($sformatf("legal %h at %h flagged", f.raw, walk_pc));
 
-    exit        = f.exit;
-    exit_target = f.exit_target;
-    end_block   = f.end_block;
-    end_offset  = f.end_offset;
-    fall        = walk_pc + (f.rvc ? 2 : 4);
-    kind        = op.f.fuse;
-    model_kind  = FUSE_NONE;
+    exit         = f.exit;
+    exit_target  = f.exit_target;
+    end_block    = f.end_block;
+    end_offset   = f.end_offset;
+    end_straddle = f.straddle;
+    start_block  = f.start_block;
+    fall         = walk_pc + (f.rvc ? 2 : 4);
+    kind         = op.f.fuse;
+    model_kind   = FUSE_NONE;
 
     // the next instruction, for fusion
-    g           = '{cause: EXC_INSN_ACCESS, default: 0};
+    g            = '{cause: EXC_INSN_ACCESS, default: 0};
     if (!f.exit && f.next_block < sent.size()) begin
       fetch_at(f.next_block, f.next_pc, g);
       if (g.fault && f.next_block < sent.size()) begin
@@ -671,12 +683,14 @@ module tb_decode;
       end
       checked_fused[kind]++;
       if (op.insn2 != g.raw || op.f.rvc2 != g.rvc) fail($sformatf("insn2 at %h", walk_pc));
-      exit        = g.exit;
-      exit_target = g.exit_target;
-      end_block   = g.end_block;
-      end_offset  = g.end_offset;
-      fall        = g.next_pc - 0;
-      fall        = walk_pc + (f.rvc ? 2 : 4) + (g.rvc ? 2 : 4);
+      exit         = g.exit;
+      exit_target  = g.exit_target;
+      end_block    = g.end_block;
+      end_offset   = g.end_offset;
+      end_straddle = g.straddle;
+      start_block  = g.start_block;
+      fall         = g.next_pc - 0;
+      fall         = walk_pc + (f.rvc ? 2 : 4) + (g.rvc ? 2 : 4);
       case (kind)
         FUSE_LUI_ADDI: begin
           r.imm = value;
@@ -731,24 +745,26 @@ module tb_decode;
       if (!op.pred.taken || op.pred.target.addr != target)
         fail($sformatf("jump prediction at %h", walk_pc));
       if (!exit || exit_target != target) begin
-        expect_redirect       = 1;
-        expect_redirect_pc    = target;
-        expect_redirect_link  = fall;
-        expect_redirect_taken = 1;
-        expect_redirect_call  = r.rd_valid && link(r.rd);
-        expect_redirect_ftq   = sent[end_block].ftq;
+        expect_redirect          = 1;
+        expect_redirect_pc       = target;
+        expect_redirect_link     = fall;
+        expect_redirect_taken    = 1;
+        expect_redirect_call     = r.rd_valid && link(r.rd);
+        expect_redirect_straddle = end_straddle;
+        expect_redirect_ftq      = sent[end_block].ftq;
       end
     end else if (r.fu == FU_BRANCH) begin
       record = 1;
       if (op.pred.taken != exit || op.pred.target.addr != (exit ? exit_target : fall))
         fail($sformatf("branch prediction at %h", walk_pc));
     end else if (exit) begin
-      expect_redirect       = 1;
-      expect_redirect_pc    = fall;
-      expect_redirect_link  = fall;
-      expect_redirect_taken = 0;
-      expect_redirect_call  = 0;
-      expect_redirect_ftq   = sent[end_block].ftq;
+      expect_redirect          = 1;
+      expect_redirect_pc       = fall;
+      expect_redirect_link     = fall;
+      expect_redirect_taken    = 0;
+      expect_redirect_call     = 0;
+      expect_redirect_straddle = end_straddle;
+      expect_redirect_ftq      = sent[end_block].ftq;
     end
     if (op.pred.brq_valid != record) fail($sformatf("brq_valid at %h", walk_pc));
     if (record) begin
@@ -757,7 +773,10 @@ module tb_decode;
       end else begin
         rec = records.pop_front();
         checked_records++;
-        if (rec.idx != op.pred.brq || rec.ftq != sent[end_block].ftq || rec.offset != end_offset ||
+        // a straddling branch is recorded in its first block, at the offset of its first half
+        if (rec.idx != op.pred.brq || rec.straddle != end_straddle ||
+            rec.ftq != sent[end_straddle ? start_block : end_block].ftq ||
+            rec.offset != (end_straddle ? 4'd15 : end_offset) ||
             rec.jalr != (r.br_cond == BR_JALR) ||
             rec.call != (r.br_cond == BR_JALR && r.rd_valid && link(
                 r.rd
@@ -794,6 +813,7 @@ module tb_decode;
     bit taken;
     bit [47:0] link;
     bit call;
+    bit straddle;
     ftq_idx_t ftq;
   } redirect_seen;
 
@@ -812,11 +832,12 @@ module tb_decode;
       expect_redirect_link  = walk_pc + 2;
       expect_redirect_taken = 0;
       expect_redirect_call  = 0;
+      expect_redirect_straddle = 0;
       expect_redirect_ftq   = sent[walk_block].ftq;
     end
     if (redirect_pc_seen != expect_redirect_pc || redirect_seen.taken != expect_redirect_taken ||
         redirect_seen.link != expect_redirect_link || redirect_seen.call != expect_redirect_call ||
-        redirect_seen.ftq != expect_redirect_ftq)
+        redirect_seen.ftq != expect_redirect_ftq || redirect_seen.straddle != expect_redirect_straddle)
       fail($sformatf(
            "redirect %h/%0d/%h/%0d expected %h/%0d/%h/%0d",
            redirect_pc_seen,
@@ -945,7 +966,8 @@ module tb_decode;
           if (predict.record_valid[i] && predict.record_ready[i]) begin
             records.push_back('{idx: next_record, jalr: predict.record_jalr[i],
                               call: predict.record_call[i], ret: predict.record_return[i],
-                              ftq: predict.record_ftq[i], offset: predict.record_offset[i]});
+                              ftq: predict.record_ftq[i], offset: predict.record_offset[i],
+                              straddle: predict.record_straddle[i]});
             record_bump = 1;
           end
         end
@@ -965,6 +987,7 @@ module tb_decode;
           redirect_seen.link  = predict.redirect_link.addr;
           redirect_seen.call  = predict.redirect_call;
           redirect_seen.ftq   = predict.redirect_ftq;
+          redirect_seen.straddle = predict.redirect_straddle;
           if ((|macro.valid) && !accepted) deferred_redirect = 1;
           else check_redirect();
         end

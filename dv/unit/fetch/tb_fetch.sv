@@ -263,6 +263,7 @@ module tb_fetch;
     predict.record_return           = 0;
     predict.record_ftq              = 0;
     predict.record_offset           = 0;
+    predict.record_straddle         = 0;
     predict.redirect_valid          = 0;
     predict.redirect_pc             = 0;
     predict.redirect_ftq            = 0;
@@ -270,6 +271,7 @@ module tb_fetch;
     predict.redirect_return         = 0;
     predict.redirect_link           = 0;
     predict.redirect_taken          = 0;
+    predict.redirect_straddle       = 0;
     predict.release_valid           = 0;
     predict.release_ftq             = 0;
     predict.release_has_branch      = 0;
@@ -490,9 +492,18 @@ module tb_fetch;
       index  = block[7:0] ^ block[15:8] ^ folded;
       tag    = block[7:0] ^ {folded[6:0], folded[7]} ^ 8'(37 * k);
       if (dut.read_lookup.tagged_set[k] != index || dut.read_lookup.tagged_tag[k] != tag)
-        fail($sformatf("%s block %h: tagged table %0d read at set %h tag %h, expected %h %h",
-                       source, {block, 5'b0}, k, dut.read_lookup.tagged_set[k],
-                       dut.read_lookup.tagged_tag[k], index, tag));
+        fail($sformatf(
+             "%s block %h: tagged table %0d read at set %h tag %h, expected %h %h",
+             source,
+             {
+               block, 5'b0
+             },
+             k,
+             dut.read_lookup.tagged_set[k],
+             dut.read_lookup.tagged_tag[k],
+             index,
+             tag
+             ));
     end
     if (dut.read_lookup.btb_set != block[6:0] || dut.read_lookup.btb_tag != block[14:7])
       fail($sformatf("%s block %h: btb address", source, {block, 5'b0}));
@@ -507,11 +518,21 @@ module tb_fetch;
 
   initial begin
     if ($bits(dut.read_lookup.tagged_set[0]) != TaggedIndexBits)
-      fail($sformatf("tagged index is %0d bits, expected %0d for 256 sets",
-                     $bits(dut.read_lookup.tagged_set[0]), TaggedIndexBits));
+      fail($sformatf(
+           "tagged index is %0d bits, expected %0d for 256 sets",
+           $bits(
+               dut.read_lookup.tagged_set[0]
+           ),
+           TaggedIndexBits
+           ));
     if ($bits(dut.read_lookup.tagged_tag[0]) != TaggedTagBits)
-      fail($sformatf("tagged tag is %0d bits, expected %0d", $bits(dut.read_lookup.tagged_tag[0]),
-                     TaggedTagBits));
+      fail($sformatf(
+           "tagged tag is %0d bits, expected %0d",
+           $bits(
+               dut.read_lookup.tagged_tag[0]
+           ),
+           TaggedTagBits
+           ));
   end
 
   always @(posedge clk) begin
@@ -561,11 +582,15 @@ module tb_fetch;
     if (rst_n && dut.started && branch.valid && branch.mispredict && branch.record_valid &&
         !flush.valid) begin
       expected = record_block_hist[branch.record];
-      if (branch.taken) expected = model_push(expected, record_exit[branch.record],
-                                              branch.target.addr);
+      if (branch.taken)
+        expected = model_push(expected, record_exit[branch.record], branch.target.addr);
       if (dut.p0_hist != expected)
-        fail($sformatf("history after the mispredict of record %0d is %h, expected %h",
-                       branch.record, dut.p0_hist, expected));
+        fail($sformatf(
+             "history after the mispredict of record %0d is %h, expected %h",
+             branch.record,
+             dut.p0_hist,
+             expected
+             ));
       if (!dut.tage_read) fail("tagged tables not read for the first block after a mispredict");
       repairs_checked++;
     end
@@ -705,7 +730,7 @@ module tb_fetch;
       // the prediction is read as the packet leaves the icache, a cycle before decode uses it
       foreach (icache_pipe[i]) begin
         if (icache_pipe[i].ready_at == cycle + 1) begin
-          predict.read_ftq = icache_pipe[i].ftq;
+          predict.read_ftq   = icache_pipe[i].ftq;
           predict.read_valid = 1;
           #1;
           icache_pipe[i].pred_taken  = predict.pred_taken;
@@ -765,9 +790,10 @@ module tb_fetch;
     if (lookups_checked == 0 || repairs_checked == 0) fail("no lookup or repair was checked");
 
     // records train after commit, so the last few can be missing from the events
-    $display("events: returns %0d, hits %0d; indirect jumps %0d, hits %0d; gated %0d; redirect stalls %0d",
-             event_returns, event_return_hits, event_indirects, event_indirect_hits, event_gated,
-             event_redirect_stalls);
+    $display(
+        "events: returns %0d, hits %0d; indirect jumps %0d, hits %0d; gated %0d; redirect stalls %0d",
+        event_returns, event_return_hits, event_indirects, event_indirect_hits, event_gated,
+        event_redirect_stalls);
     if (event_returns > returns || event_returns + 8 < returns)
       fail("return events do not match the returns retired");
     if (event_return_hits > returns - return_mispredicts ||
