@@ -133,6 +133,7 @@ MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency tlb_pages straight_line interp calls \
   stream_large copy_large
+MEASURE_RUNS += straddle_loop
 # a second run of each kernel counts the second turn of events (dgf_select_events in dgf_test.h)
 MEASURE_TURN1 := $(addsuffix .turn1,$(MEASURE_KERNELS))
 $(foreach k,$(MEASURE_KERNELS),$(eval MEASURE_ARGS_$(k) := +perf_turn=0))
@@ -144,6 +145,8 @@ MEASURE_LARGE_BYTES := 655360
 # dependent loads in chase's warm pass (STEPS in kernels/chase.c) and bytes stream reads
 MEASURE_STREAM_BYTES := 262144
 MEASURE_CHASE_LOADS := 8192
+# rounds of each loop in straddle_loop's warm pass (TRIPS in its source)
+MEASURE_STRADDLE_TRIPS := 400
 MEASURE_PROBE := dv/checkers/dgf_latency_probe.sv
 
 $(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
@@ -220,5 +223,9 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_
 	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
 	  END { printf "calls warm pass: the return stack gave %d of %d return targets (%.1f%%)\n", h, n, 100 * h / n }' \
 	  $(MEASURE_DIR)/calls.log
+	@awk -v n=$(MEASURE_STRADDLE_TRIPS) '/^perf 0:/ { a = $$3 } /^perf 2:/ { b = $$3 } \
+	  END { if (a == "" || b == "") { print "FAIL straddle_loop: no perf lines"; exit 1 } \
+	        printf "straddle_loop warm pass: %.2f cycles a round of a loop whose taken branch straddles two fetch blocks, %.2f with the branch inside one (%d rounds; target 2)\n", a / n, b / n, n }' \
+	  $(MEASURE_DIR)/straddle_loop.log
 	@echo "lost cycles and events in each kernel's window, by event number"
 	@$(measure_breakdown)
