@@ -31,8 +31,8 @@ handshakes at each unit boundary.
    * - F1
      - 0
      - dgf_icache
-     - Take the block from the FTQ, read the tag and data arrays, look up
-       the ITLB.
+     - Take the block from the FTQ, or from P1 when the FTQ is empty, read
+       the tag and data arrays, look up the ITLB.
    * - F2
      - 1
      - dgf_icache
@@ -72,6 +72,13 @@ handshakes at each unit boundary.
      - Broadcast the outcome. A mispredict redirects fetch in the same
        cycle, and the correct block enters F1 in this cycle.
 
+A block takes its FTQ entry in P1, where its address is a register, and is
+offered to the I-cache in that cycle when the FTQ holds nothing older. Its
+prediction is written into the entry in P2 and is read by decode two cycles
+after F1, so the block and its prediction still meet in decode. After a
+redirect the second block of the new path therefore enters F1 two cycles
+after the first, not four.
+
 The packet register at the end of F2 and the fetch buffer add one stage to
 the front end. The redirect saves it back, because the redirect address goes
 from the branch broadcast through the FTQ's output multiplexer straight into
@@ -96,7 +103,7 @@ branch broadcast.
      - 12 cycles
      - 13 cycles
    * - The same, average over the program's mispredicts
-     - 13 cycles
+     - 14 cycles
      -
 
 Predictor
@@ -108,9 +115,22 @@ are read and compared, and in P2 the exit and target are chosen and the block
 is written into the FTQ. A predicted-taken exit sends its target to P0 in
 P2, which leaves one bubble.
 
+A 32-bit branch whose first halfword is the last of a block straddles into
+the next block. It is kept in the BTB of its first block at offset 15, with
+the straddle flag of its way set, and its direction is read from slot 15 of
+that block's rows. When P2 predicts it taken, the target goes to P0 as for
+any taken exit, and the block in P1, which is the next block in order, is
+kept and becomes a stub: its FTQ entry is predicted taken at halfword 0 with
+the branch's target, and it takes the history and return-stack state of the
+block before it, which itself is written as not taken. The stub fills the
+bubble, so a loop closed by a straddling branch runs at the rate of any
+other taken loop. When P1 is empty the stub is made from the next block
+address alone, and one FTQ entry is kept free for this case.
+
 The global history is a 32-bit path history. Every predicted-taken exit
 shifts two bits in at the low end, computed from the byte address ``e`` of
-the exit's last halfword and the target address ``t``:
+the exit's last halfword (its first halfword for a branch that straddles
+two blocks) and the target address ``t``:
 
 .. code-block:: none
 
@@ -130,7 +150,10 @@ rotates an 8-bit value left by one bit.
      - Index and tag
    * - BTB, 4 ways
      - 128 sets
-     - Index ``b[6:0]``, tag ``b[14:7]``.
+     - Index ``b[6:0]``, tag ``b[14:7]``. A way holds one long entry,
+       valid by its format bit, or two short entries with a valid bit
+       each. Payload bit 54 marks the way's entry at offset 15 as a
+       straddling branch.
    * - Bimodal base
      - 512
      - Index ``b[8:0]``.
@@ -181,6 +204,24 @@ because the RAM is read a cycle too late for a mispredict.
 Decode
 ------
 
+Every conditional branch and jalr gets a branch record, named by the FTQ
+entry and offset of its last halfword, except a branch that straddles two
+blocks. That one is recorded in its first block at offset 15 with
+``record_straddle`` set, so that training finds it where P1 looks it up. A
+decode redirect for a straddling jump carries ``redirect_straddle`` for the
+same reason.
+
+The fetch buffer holds two packets and normally takes a packet only when
+its second place is free. It also takes one when it holds nothing but the
+two halves of one 32-bit instruction, the last halfword of one packet and
+the first of the next, and the decode group advances, because that group
+empties both places.
+
+A block is reported to the branch-free filter as holding a branch when any
+of its fetched halfwords could open a control transfer, wherever the
+instruction boundaries fall. The filter can thus miss a branch-free block,
+but it never gates a block with a branch.
+
 Decode raises an illegal-instruction exception for every encoding that the
 ISA does not define, and for LR with a nonzero rs2 field. FENCE and FENCE.I
 ignore their rs1 and rd fields and write no register. A FENCE whose fm field
@@ -224,6 +265,12 @@ core's own counters by ``make measure``.
      - Return targets given by the return stack in recursive tree and
        Fibonacci sums no deeper than 15 calls
      - 96.8% (4,341 of 4,485)
+   * - ``straddle_loop``
+     - Cycles a round of a two-instruction loop closed by a taken bnez
+       that straddles two blocks, against the same loop inside one block
+       (400 rounds each; limit 2.5 cycles a round, and no more than the
+       loop inside one block)
+     - 2.43 against 2.47
 
 Straight-line ALU code falls short of four macro-ops a cycle because only
 three pipes execute plain ALU micro-ops (ALU0, ALU1 and ALU-BR), each one a
@@ -232,3 +279,88 @@ them on, but the ALU queues fill, so dispatch takes four, four, three and
 one in a repeating pattern. Four a cycle needs a mix in which at least one
 macro-op in four goes to another pipe (a load, a store or a multiply) or is
 a zero idiom.
+
+Front-end loss on the integer kernels
+-------------------------------------
+
+Sort, hash and fsm lose most of their cycles while the front end delivers
+nothing (events 9 and 25). The counters of ``make measure`` split that loss
+into three parts. The mispredict itself is the count of event 1 times the
+probe's average from a mispredicted branch's F1 to the correct path's F1,
+which includes the wait for the branch's operands. The refill after a
+redirect is event 25, the cycles from the redirect until decode takes the
+first packet of the new path, which the F1 and F2 stages fix at about two.
+What remains is mostly fetch bandwidth between redirects, that is the
+bubble after every predicted-taken exit and the refill of the FTQ, since
+these kernels lose few cycles to dispatch (event 8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 18 18 20
+
+   * - Kernel
+     - Cycles
+     - Mispredicts
+     - Mispredict loop (cycles)
+     - Refill, event 25 (cycles)
+     - Between redirects (cycles)
+   * - sort
+     - 55,573
+     - 2,964
+     - 44,460 (15 each)
+     - 6,462
+     - 4,651
+   * - hash
+     - 91,947
+     - 2,882
+     - 54,758 (19 each)
+     - 5,945
+     - 31,244
+   * - fsm
+     - 54,489
+     - 1,652
+     - 33,040 (20 each)
+     - 4,268
+     - 17,181
+
+Sort takes a data-dependent mispredict every 12 instructions, so even a
+front end without loss would hold it near 0.8, and the eight kernels stay
+well short of 1.4. Sending each block from P1
+took about one cycle off the refill of every redirect. The table gives each
+kernel's IPC before and after the front-end changes of this chapter, from
+``make measure``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Kernel
+     - Before
+     - After
+   * - sort
+     - 0.62
+     - 0.65
+   * - hash
+     - 0.77
+     - 0.81
+   * - fsm
+     - 0.87
+     - 0.90
+   * - strsearch
+     - 1.01
+     - 1.03
+   * - crc32
+     - 1.13
+     - 1.13
+   * - sieve
+     - 1.14
+     - 1.53
+   * - list
+     - 1.31
+     - 1.28
+   * - matmul
+     - 1.49
+     - 1.51
+   * - All eight (target 1.4)
+     - 0.96
+     - 1.01
