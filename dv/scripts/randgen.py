@@ -39,11 +39,14 @@ FP_SPECIAL = [
 
 
 class Generator:
-    def __init__(self, seed, use_fp, misaligned, blocks):
+    def __init__(self, seed, use_fp, misaligned, blocks, rounds=0):
         self.rng = random.Random(seed)
         self.use_fp = use_fp
         self.misaligned = misaligned
         self.blocks = blocks
+        self.rounds = rounds
+        # the recovery mode keeps its xorshift state in x29 and counts rounds in x30
+        self.free = [r for r in FREE if r not in ("x29", "x30")] if rounds else FREE
         self.lines = []
         self.label = 0
         self.leaves = 0
@@ -59,10 +62,10 @@ class Generator:
         self.lines.append(f"{label}:")
 
     def reg(self, exclude=()):
-        return self.rng.choice([r for r in FREE if r not in exclude])
+        return self.rng.choice([r for r in self.free if r not in exclude])
 
     def source(self):
-        return self.rng.choice(["x0", "x1"] + FREE) if self.rng.random() < 0.1 else self.reg()
+        return self.rng.choice(["x0", "x1"] + self.free) if self.rng.random() < 0.1 else self.reg()
 
     def immediate(self):
         return self.rng.choice([0, 1, -1, 2047, -2048, self.rng.randint(-2048, 2047)])
@@ -335,6 +338,77 @@ class Generator:
         self.emit("addi x31, x31, -1")
         self.emit(f"bnez x31, {top}")
 
+    # a short branch on a fresh xorshift bit that resolves early or late, with
+    # its shadow's results read right after the join
+    def recovery(self, state, depth=0):
+        temp = self.reg((state,))
+        protect = (state, temp)
+        if depth == 0:
+            for shift, op in ((13, "slli"), (7, "srli"), (17, "slli")):
+                self.emit(f"{op} {temp}, {state}, {shift}")
+                self.emit(f"xor {state}, {state}, {temp}")
+        bit = 1 << self.rng.randrange(11)
+        kind = self.rng.randrange(100)
+        if kind < 40:
+            self.emit(f"andi {temp}, {state}, {bit}")
+        elif kind < 70:
+            self.emit(f"andi {temp}, {state}, 0x7f8")
+            self.emit(f"add {temp}, {temp}, tp")
+            self.emit(f"ld {temp}, -2048({temp})")
+            self.emit(f"andi {temp}, {temp}, {bit}")
+        elif kind < 85:
+            self.emit(f"mul {temp}, {state}, {self.source()}")
+            self.emit(f"srli {temp}, {temp}, {self.rng.randint(40, 63)}")
+            self.emit(f"andi {temp}, {temp}, 1")
+        else:
+            self.emit(f"{self.rng.choice(['divu', 'remu', 'divuw'])} {temp}, {state}, {self.source()}")
+            self.emit(f"andi {temp}, {temp}, {bit}")
+
+        skip = self.new_label()
+        self.emit(f"{self.rng.choice(['beqz', 'bnez'])} {temp}, {skip}")
+        written = []
+        for _ in range(self.rng.randint(1, 4)):
+            kind = self.rng.randrange(100)
+            if kind < 55:
+                written.append(self.alu(protect, chain=written[-1] if written and kind < 25 else None))
+            elif kind < 75:
+                self.memory(protect)
+            elif kind < 85 and depth < 2:
+                self.recovery(state, depth + 1)
+            elif kind < 92:
+                rd = self.reg(protect)
+                self.emit(f"mul {rd}, {self.source()}, {self.source()}")
+                written.append(rd)
+            else:
+                self.jump(protect)
+        self.place(skip)
+        for rd in written[-2:]:
+            self.emit(f"add {self.reg(protect)}, {rd}, {self.source()}")
+        if self.rng.random() < 0.3:
+            base, offset = self.address(8, protect)
+            self.emit(f"ld {self.reg(protect + (base,))}, {offset}({base})")
+
+    # the same body every round, with new data
+    def recovery_program(self):
+        state = "x29"
+        self.emit(f"li {state}, {self.signed64(self.rng.getrandbits(64) | 1)}")
+        self.emit(f"li x30, {self.rounds}")
+        top = self.new_label()
+        done = self.new_label()
+        self.place(top)
+        for _ in range(self.blocks):
+            kind = self.rng.randrange(100)
+            if kind < 75:
+                self.recovery(state)
+            elif kind < 90:
+                self.body(1, (state,), nested=True)
+            else:
+                self.forward_branch((state,))
+        self.emit("addi x30, x30, -1")
+        self.emit(f"beqz x30, {done}")
+        self.emit(f"j {top}")
+        self.place(done)
+
     def program(self):
         out = ['#include "dgf_test.h"', "", "  .text", "  .globl main", "main:"]
         self.lines = []
@@ -345,21 +419,24 @@ class Generator:
                 self.emit(f"li x5, {self.signed64(value)}")
                 self.emit(f"fmv.d.x {r}, x5")
             self.emit(f"csrwi frm, {self.rng.randint(0, 4)}")
-        for r in FREE:
+        for r in self.free:
             self.emit(f"li {r}, {self.signed64(self.constant())}")
 
-        for _ in range(self.blocks):
-            kind = self.rng.randrange(100)
-            if kind < 50:
-                self.body(1, (), nested=True)
-            elif kind < 65:
-                self.loop()
-            elif kind < 75:
-                self.branchy()
-            elif kind < 85:
-                self.jump()
-            else:
-                self.forward_branch()
+        if self.rounds:
+            self.recovery_program()
+        else:
+            for _ in range(self.blocks):
+                kind = self.rng.randrange(100)
+                if kind < 50:
+                    self.body(1, (), nested=True)
+                elif kind < 65:
+                    self.loop()
+                elif kind < 75:
+                    self.branchy()
+                elif kind < 85:
+                    self.jump()
+                else:
+                    self.forward_branch()
 
         self.emit("li a0, 0")
         self.emit("j dgf_exit")
@@ -384,10 +461,12 @@ def main():
     parser.add_argument("--misaligned", action="store_true",
                         help="allow misaligned loads and stores (Spike traps them)")
     parser.add_argument("--blocks", type=int, default=300)
+    parser.add_argument("--recovery", type=int, default=0, metavar="ROUNDS",
+                        help="repeat a body dense in short data-dependent branches ROUNDS times")
     parser.add_argument("-o", "--output", default="-")
     args = parser.parse_args()
 
-    text = Generator(args.seed, args.fp, args.misaligned, args.blocks).program()
+    text = Generator(args.seed, args.fp, args.misaligned, args.blocks, args.recovery).program()
     if args.output == "-":
         sys.stdout.write(text)
     else:
