@@ -23,6 +23,8 @@ KERNELS := $(basename $(notdir $(wildcard $(TESTS_CASES)/kernels/*.c)))
 DIRECTED := $(basename $(notdir $(wildcard $(TESTS_CASES)/directed/*.S $(TESTS_CASES)/directed/*.c)))
 RAND_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDOM_TESTS := $(addprefix rand_,$(RAND_SEEDS)) $(addprefix randfp_,$(RAND_SEEDS))
+RECOVERY_SEEDS ?= 1 2 3 4
+RANDOM_TESTS += $(addprefix randrec_,$(RECOVERY_SEEDS))
 
 # These need devices or behaviour that Spike lacks (the timer and interrupt
 # registers, the ordering device, misaligned accesses done in hardware); the
@@ -66,6 +68,10 @@ $(TESTS_BUILD)/rand_%.S: $(RANDGEN) | $(TESTS_BUILD)
 $(TESTS_BUILD)/randfp_%.S: $(RANDGEN) | $(TESTS_BUILD)
 	$(PYTHON) $(RANDGEN) --seed $* --fp -o $@
 
+# rounds over one body of short data-dependent branches, for recovery from mispredicts
+$(TESTS_BUILD)/randrec_%.S: $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDGEN) --seed $* --recovery 40 --blocks 150 -o $@
+
 $(TESTS_BUILD)/rand%.elf: $(TESTS_BUILD)/rand%.S $(TESTS_COMMON)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
@@ -78,7 +84,8 @@ $(TESTS_BUILD)/%.dump: $(TESTS_BUILD)/%.elf
 $(TESTS_BUILD):
 	mkdir -p $@
 
-.PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S
+.PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S \
+  $(TESTS_BUILD)/randrec_%.S
 
 # Spike sees main memory and the device page as plain memory. Its own UART
 # would sit on the device page, so it gets a device tree without one. Its exit
