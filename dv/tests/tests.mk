@@ -37,6 +37,12 @@ TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events wrong_path_walk_fault tlb_pages tlb_thrash interp calls filter_smc
 TESTS_CORE_ONLY += storeset_train
+TESTS_CORE_ONLY += vm_data_sv39
+TESTS_CORE_ONLY += vm_data_sv48
+TESTS_CORE_ONLY += vm_code_sv39
+TESTS_CORE_ONLY += vm_code_sv48
+TESTS_CORE_ONLY += vm_both_sv39
+TESTS_CORE_ONLY += vm_both_sv48
 # these also split misaligned stores or lose a reservation to an eviction
 TESTS_CORE_ONLY += lsu_set_loop lsu_set_partial lsu_set_squash lsu_set_executed \
   lsu_split_store_violation lsu_atomic_violation lsu_split_store_fault lrsc_evict

@@ -1,0 +1,5 @@
+#define LEVELS 3
+#define DATA_SWEEP 1
+#define CODE_SWEEP 1
+#include "dgf_test.h"
+#include "vm_progress.h"

@@ -1,0 +1,4 @@
+#define LEVELS 3
+#define CODE_SWEEP 1
+#include "dgf_test.h"
+#include "vm_progress.h"

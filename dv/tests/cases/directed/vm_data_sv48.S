@@ -1,0 +1,4 @@
+#define LEVELS 4
+#define DATA_SWEEP 1
+#include "dgf_test.h"
+#include "vm_progress.h"
