@@ -37,7 +37,8 @@ module dgf_tb_axi_checker
     input logic [          1:0] axi_rresp,
     input logic                 axi_rlast,
     input logic                 axi_rvalid,
-    input logic                 axi_rready
+    input logic                 axi_rready,
+    input logic                 b_held
 );
 
   // declared values stand for a run that starts every variable at random
@@ -49,6 +50,10 @@ module dgf_tb_axi_checker
   logic [2:0] w_beat;
   int w_ahead;
   logic [15:0] reads_open;
+  logic [15:0] write_addresses;
+  logic [15:0] write_bursts;
+  logic [15:0] write_responses;
+  logic [15:0] writes_open;
   logic [IdWidth+AddrWidth+8+3+2+1+4+3-1:0] aw_payload;
   logic [IdWidth+AddrWidth+8+3+2+1+4+3-1:0] ar_payload;
   logic [DataWidth+StrbWidth:0] w_payload;
@@ -100,6 +105,22 @@ module dgf_tb_axi_checker
       reads_open <= reads_open + 16'(axi_arvalid && axi_arready) - 16'(axi_rvalid && axi_rready && axi_rlast);
     end
   end
+
+  // a write is open from its address and last data beat to its response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_addresses <= '0;
+      write_bursts <= '0;
+      write_responses <= '0;
+    end else begin
+      write_addresses <= write_addresses + 16'(axi_awvalid && axi_awready);
+      write_bursts <= write_bursts + 16'(axi_wvalid && axi_wready && axi_wlast);
+      write_responses <= write_responses + 16'(axi_bvalid && axi_bready);
+    end
+  end
+
+  assign writes_open = (write_addresses < write_bursts ? write_addresses : write_bursts) -
+      write_responses;
 
   // nothing moves in reset
   no_valid_in_reset :
@@ -170,6 +191,14 @@ module dgf_tb_axi_checker
   r_requested :
   assert property (@(posedge clk) disable iff (!rst_n) axi_rvalid |-> reads_open != 0)
   else fail("axi: read data with no read outstanding");
+
+  // no write response without a write
+  b_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) axi_bvalid |-> writes_open != 0)
+  else fail("axi: write response with no write outstanding");
+  b_held_open :
+  assert property (@(posedge clk) disable iff (!rst_n) b_held |-> writes_open != 0 && !axi_bvalid)
+  else fail("axi: memory model reports a held write response with none open");
   // verilog_format: on
 
   // stimulus seen
@@ -182,6 +211,8 @@ module dgf_tb_axi_checker
   cover_r_stall :
   cover property (@(posedge clk) disable iff (!rst_n) axi_rvalid && !axi_rready);
   cover_b_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) b_held && writes_open != 0);
+  cover_b_ready_low :
   cover property (@(posedge clk) disable iff (!rst_n) axi_bvalid && !axi_bready);
   cover_w_before_aw :
   cover property (@(posedge clk) disable iff (!rst_n) axi_wvalid && !w_len_known);

@@ -41,6 +41,7 @@ module dgf_tb_axi_mem
     output logic                 axi_rlast,
     output logic                 axi_rvalid,
     input  logic                 axi_rready,
+    output logic                 b_held,
     output logic                 busy
 );
 
@@ -109,6 +110,7 @@ module dgf_tb_axi_mem
   logic                   w_ready_q;
   logic                   r_valid_q;
   logic                   b_valid_q;
+  logic                   b_held_q;
 
   initial begin
     int unsigned value;
@@ -304,6 +306,16 @@ module dgf_tb_axi_mem
     return reorder ? candidates[$urandom_range(candidates.size()-1)] : candidates[0];
   endfunction
 
+  function automatic bit write_due();
+    bit [LineIds:0] seen;
+    seen = '0;
+    foreach (writes[i]) begin
+      if (!seen[writes[i].request.id] && writes[i].request.due <= cycle) return 1'b1;
+      seen[writes[i].request.id] = 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic int pick_write();
     int candidates[$];
     bit [LineIds:0] seen;
@@ -321,6 +333,7 @@ module dgf_tb_axi_mem
   assign axi_wready  = rst_n && w_ready_q;
   assign axi_rvalid  = rst_n && r_valid_q;
   assign axi_bvalid  = rst_n && b_valid_q;
+  assign b_held      = rst_n && b_held_q;
 
   // read channels
   always @(posedge clk) begin
@@ -423,6 +436,7 @@ module dgf_tb_axi_mem
       write_collect.beats  = 0;
       uncached_writes_open = 0;
       b_valid_q <= 1'b0;
+      b_held_q <= 1'b0;
       aw_ready_q <= !chance(stall_aw);
       w_ready_q <= !chance(stall_w);
       axi_bid <= '0;
@@ -479,10 +493,13 @@ module dgf_tb_axi_mem
         writes.push_back(write);
       end
 
-      // next response
+      // next response, or a due one held back by the stall option
+      b_held_q <= 1'b0;
       if (!b_valid_q || axi_bready) begin
         b_valid_q <= 1'b0;
-        if (!chance(stall_b)) begin
+        if (chance(stall_b)) begin
+          b_held_q <= write_due();
+        end else begin
           pick = pick_write();
           if (pick >= 0) begin
             write_now = writes[pick];

@@ -52,6 +52,7 @@ module tb;
   logic            [         63:0] hart_id;
 
   logic                            memory_busy;
+  logic                            memory_b_held;
   longint unsigned                 instret;
   longint unsigned                 last_retire;
 
@@ -156,6 +157,7 @@ module tb;
       .axi_rlast  (axi_rlast),
       .axi_rvalid (axi_rvalid),
       .axi_rready (axi_rready),
+      .b_held     (memory_b_held),
       .busy       (memory_busy)
   );
 
@@ -196,7 +198,8 @@ module tb;
       .axi_rresp  (axi_rresp),
       .axi_rlast  (axi_rlast),
       .axi_rvalid (axi_rvalid),
-      .axi_rready (axi_rready)
+      .axi_rready (axi_rready),
+      .b_held     (memory_b_held)
   );
 
   dgf_tb_irq interrupts (
