@@ -108,7 +108,10 @@ class Exclusion:
                 if first <= point.line <= last and text == self.text:
                     return True
             return False
-        if self.kind != point.kind:
+        if self.kind == "cover":
+            if point.kind not in COVER_KINDS:
+                return False
+        elif self.kind != point.kind:
             return False
         return self.pattern.search(sources.line(point.file, point.line)) is not None
 
@@ -124,8 +127,8 @@ def read_exclusions(path):
             origin = f"{path}:{number}"
             if len(fields) != 4 or not all(fields):
                 raise MeasureError(f"{origin}: needs a path, a kind, a pattern and a reason")
-            if fields[1] not in ("default", "line", "branch"):
-                raise MeasureError(f"{origin}: kind must be default, line or branch")
+            if fields[1] not in ("default", "line", "branch", "cover"):
+                raise MeasureError(f"{origin}: kind must be default, line, branch or cover")
             exclusions.append(Exclusion(origin, *fields))
     return exclusions
 
@@ -259,7 +262,10 @@ def main():
             raise MeasureError(f"coverage kinds not summed here: {', '.join(unknown)}")
 
         for point in points:
-            if not point.file.startswith(args.rtl) or point.kind not in LINE_KINDS | BRANCH_KINDS:
+            if point.kind in COVER_KINDS:
+                if point.file.startswith(args.rtl):
+                    continue
+            elif not point.file.startswith(args.rtl) or point.kind not in LINE_KINDS | BRANCH_KINDS:
                 continue
             for exclusion in exclusions:
                 if exclusion.applies(point, sources):
@@ -284,13 +290,15 @@ def main():
         if not any(entry[3] for entry in table.values()):
             raise MeasureError(f"no branch points under {args.rtl}")
 
-        covers = [point for point in points if point.kind in COVER_KINDS]
+        all_covers = [point for point in points if point.kind in COVER_KINDS]
+        covers = [point for point in all_covers if point.excluded_by is None]
+        excluded_covers = [point for point in all_covers if point.excluded_by is not None]
         expected = sources.count_cover_statements(args.testbench_sources)
         if not covers:
             raise MeasureError("no cover points in the data")
-        if len(covers) < expected:
+        if len(all_covers) < expected:
             raise MeasureError(f"{expected} cover statements in the testbench sources but "
-                               f"only {len(covers)} cover points in the data")
+                               f"only {len(all_covers)} cover points in the data")
     except (MeasureError, OSError) as error:
         print(f"coverage: cannot measure: {error}")
         return 2
@@ -315,7 +323,7 @@ def main():
           f"{excluded_blocks} {excluded_arms}")
 
     cover_hit = sum(1 for point in covers if point.count > 0)
-    print(f"cover points {cover_hit}/{len(covers)} hit")
+    print(f"cover points {cover_hit}/{len(covers)} hit, {len(excluded_covers)} excluded")
     for point in sorted(covers, key=lambda p: (p.file, p.line)):
         if point.count == 0:
             print(f"  not hit: {point.file}:{point.line} {point.comment} ({point.hier})")

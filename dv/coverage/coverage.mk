@@ -35,6 +35,8 @@ COV_DIRECTED := dr12_store_load_mix subword dr2_port_pressure branches misaligne
   wfi_wake lrsc_irq amo_sc_irq_sweep hpm_events dr8_store_fill_error dr4_drain_sweep \
   wrong_path_walk_fault tlb_pages mem_write_errors \
   rand_1 rand_2 rand_3 rand_4 randfp_1 randfp_2 randfp_3 randfp_4
+# instruction and data misses that meet in the L2
+COV_DIRECTED += l2_both_caches
 
 # bus stress, a reset while reads are open, a reset while reads and writes are open, and memory
 # latency long enough, over a buffer larger than the L2, for ten or more line fills to stay open
