@@ -36,7 +36,8 @@ Test suites
        protocol models' counterexamples, fusion, straddles and branch
        recovery.
    * - Random programs
-     - ``dv/scripts/randgen.py`` with seeds 1 to 8, integer and with FP.
+     - ``dv/scripts/randgen.py`` with seeds 1 to 8, integer and with FP,
+       and seeds 1 to 4 in the recovery mode (``randrec_<seed>``).
    * - Reset runs
      - Directed programs run again from the start after a reset that is
        asserted while the memory model holds both reads and writes, as the
@@ -79,6 +80,29 @@ Other checks
        memory model and a bound probe that times mispredicted branches.
        Each integer kernel runs a second time for a table of its lost
        cycles and events (see below).
+
+Cover points
+------------
+
+``make coverage`` runs the programs of ``dv/coverage/coverage.mk`` on a
+Verilator build with line and user coverage, and counts the cover
+properties of the protocol checker and the bound checkers as well as lines
+and branches. Exclusions and their reasons are in
+``dv/coverage/exclusions.txt``. An excluded point that is reached stops the
+report.
+
+The write-response stall is counted on the slave side. The memory model
+reports in ``b_held`` each cycle in which it holds back a response that is
+due, which it does with ``+stall_b`` or ``+backpressure``, and
+``cover_b_stall`` counts such a cycle while a write is open on the bus. The
+checker also fails a response with no write open. The master side
+(``axi_bvalid`` high with ``axi_bready`` low) is excluded, because the L2
+holds ``axi_bready`` high whenever a response can arrive.
+
+The L2 answers the I-cache and the D-cache in the same cycle at the top
+level in ``l2_both_caches``. Its code spans 1,024 lines, twice the I-cache,
+and each line loads from its own line of a buffer twice the D-cache, so
+from the second pass on both caches miss on every line and hit in the L2.
 
 Counter turns
 -------------
@@ -157,6 +181,71 @@ taken after a flush must match the page tables as they are after it.
 Every run must show each kind of stimulus (fills, faults, A/D updates,
 split superpages, bus errors, ``sfence.vma`` with both walkers busy, resets
 during a walk, shared misses, walk and page-walk-cache events), or it fails.
+
+Recovery programs
+-----------------
+
+With ``--recovery N`` the generator writes one body of 150 blocks and runs
+it N times (40 in the tests ``core_randrec_1`` to ``core_randrec_4``). Three
+blocks in four are short forward branches on a bit of a xorshift state
+that advances every block, so their outcomes cannot be learned. The bit is taken from the state itself, from a load of the data
+window, from a product or from a quotient, so the branch resolves from a
+few cycles after dispatch to after a divide. Its shadow holds one to four
+instructions (ALU operations, multiplies, loads, stores, AMOs, calls and
+branches of the same kind two deep), and the registers it writes are read
+right after the join. A micro-op that a mispredict kills wrongly, or that
+survives one wrongly, shows as a mismatch with the reference model at
+commit or as a hang. The state lives in x29 and the round count in x30,
+which no other block writes. Each program retires 78,000 to 81,000
+instructions.
+
+Translation progress
+--------------------
+
+These programs map the first 2 MiB of main memory to themselves with
+4 KiB pages, so every page of code and data needs its own L1 TLB entry,
+and run four passes in S-mode. They are built from
+``dv/tests/cases/directed/vm_progress.h``. A data sweep loads one line of
+each of 48 pages with no dependence between the loads, then loads and
+stores another line of each page. A code sweep runs a chain of 40 code
+pages, one short chunk a page. In the combined programs each chunk also
+loads from two data pages and stores to one, and the data sweep follows
+the chain in every pass. Every sum is checked at the
+end, and each L1 TLB must have launched at least as many misses as a
+32-entry TLB must take for the pages of a pass (events 3 and 5), so a run
+that does not thrash fails. A program that stops retiring fails after the
+testbench's 20,000-cycle limit. The data and combined programs stop in the
+data sweep of their first pass and are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Translation
+     - Sweeps
+   * - ``core_vm_data_sv39``, ``core_vm_data_sv48``
+     - Sv39, Sv48
+     - data, 48 pages
+   * - ``core_vm_code_sv39``, ``core_vm_code_sv48``
+     - Sv39, Sv48
+     - code, 41 pages with the loop's page
+   * - ``core_vm_both_sv39``, ``core_vm_both_sv48``
+     - Sv39, Sv48
+     - code and data together
+
+Fetch blocks
+------------
+
+``core_fetch_straddle`` places a 32-bit branch, a compressed branch, a
+32-bit jump and a compressed jump at every halfword of a 32-byte block,
+with the target at another halfword, so that each kind of branch, the
+instruction after it and its target all fall at byte 30 somewhere. A
+32-bit instruction there straddles two blocks. Half of the conditional
+sites follow a period of 2 to 16 rounds, which the predictor learns, and
+half a xorshift bit. The number of taken and not-taken paths is checked
+against a count kept without branches, and every instruction against the
+reference model.
 
 Corner cases
 ------------
