@@ -1,15 +1,17 @@
 /*
- * Code of 1,024 lines, twice the I-cache, where every line loads from its
- * own line of a buffer twice the D-cache. From the second pass on both
- * caches miss on every line and hit in the L2, so the L2 is asked by both
- * caches in the same few cycles.
+ * Code of 1,024 lines, twice the I-cache, where every line loads the next
+ * line of a buffer twice the D-cache. Each code line also loads the two
+ * code lines after it, so in the first pass, when every line misses in the
+ * L2, a fetch and a load can wait on the same L2 miss. From the second pass
+ * on the I-cache misses on every line and hits in the L2, while the buffer
+ * loads train the prefetcher, whose far prefetches the L2 answers at once.
  */
 #include "dgf_test.h"
 
 #define CODE_LINES    1024
 #define LINE_BYTES    64
 #define BUFFER_BYTES  (CODE_LINES * LINE_BYTES)
-#define STRIDE        (37 * LINE_BYTES)
+#define STRIDE        LINE_BYTES
 #define PASSES        4
 
   .text
@@ -35,7 +37,7 @@ main:
   bnez t3, 1b
   fence
 
-  /* each pass visits every line once, as 37 and 1,024 share no factor */
+  /* each pass visits every line once */
   li t0, PASSES
   mul s5, s5, t0
   li s0, 0
@@ -46,6 +48,11 @@ main:
   .balign LINE_BYTES
 .Lpass:
   .rept CODE_LINES
+  auipc t3, 0
+  ld t4, LINE_BYTES(t3)
+  ld t5, 2 * LINE_BYTES(t3)
+  xor s6, s6, t4
+  xor s6, s6, t5
   add t2, s3, a2
   ld t1, 0(t2)
   add s0, s0, t1
