@@ -99,10 +99,15 @@ checker also fails a response with no write open. The master side
 (``axi_bvalid`` high with ``axi_bready`` low) is excluded, because the L2
 holds ``axi_bready`` high whenever a response can arrive.
 
-The L2 answers the I-cache and the D-cache in the same cycle at the top
-level in ``l2_both_caches``. Its code spans 1,024 lines, twice the I-cache,
-and each line loads from its own line of a buffer twice the D-cache, so
-from the second pass on both caches miss on every line and hit in the L2.
+The point of the L2 answering both caches in one cycle is aimed at by
+``l2_both_caches``. Its code spans 1,024 lines, twice the I-cache, and
+each line loads the two code lines after it, so in the first pass, when
+every line misses in the L2, fetches and loads ask for the same lines.
+Each line also loads the next line of a buffer twice the D-cache, and in
+the later passes both caches miss on every line and hit in the L2 while
+the loads train the prefetcher. The point has not been hit by it, with
+memory latencies of 10 to 40, 60 and 100 cycles, and is reached only in
+the L2's own testbench.
 
 Counter turns
 -------------
