@@ -476,14 +476,6 @@ package dgf_pkg;
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
   endfunction
 
-  function automatic logic lq_older(lq_id_t a, lq_id_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
-  endfunction
-
-  function automatic logic sq_older(sq_id_t a, sq_id_t b);
-    return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx > b.idx);
-  endfunction
-
   // kill and clear on branch resolution
   function automatic logic killed_by(brmask_t mask, logic kill_valid, brtag_t tag);
     return kill_valid && mask[tag];
