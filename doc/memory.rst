@@ -541,8 +541,8 @@ Tables
      - lines installed by a near prefetch and not yet used
 
 The load's pc reaches the D-cache as bits 9:2 with the load in AG
-(``load_pc_hash``). A load that replays from the load queue carries zero in
-its place. Stores have no pc and train the stream table only. The page tags
+(``load_pc_hash``). A load that replays from the load queue carries the
+same bits, which its entry keeps. Stores have no pc and train the stream table only. The page tags
 are short, so two pages can share an entry. This costs only accuracy,
 because targets are always formed in the page of the current access.
 

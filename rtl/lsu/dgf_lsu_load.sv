@@ -131,6 +131,7 @@ module dgf_lsu_load
     mem_size_e                  size;
     logic                       unsigned_load;
     logic                       lr;
+    logic [7:0]                 pc_hash;
     logic [VADDR_W-1:0]         vaddr;
     logic [VADDR_W-1:0] access;
     logic [7:0]                 lanes;
@@ -193,6 +194,7 @@ module dgf_lsu_load
       pending.size          <= atomic_word ? SIZE_W : SIZE_D;
       pending.unsigned_load <= 1'b0;
       pending.lr            <= 1'b0;
+      pending.pc_hash       <= '0;
       pending.vaddr         <= '0;
     end else begin
       pending.pass          <= replay.pass;
@@ -206,6 +208,7 @@ module dgf_lsu_load
       pending.size          <= replay.size;
       pending.unsigned_load <= replay.unsigned_load;
       pending.lr            <= replay.lr;
+      pending.pc_hash       <= replay.pc_hash;
       pending.vaddr         <= replay.vaddr;
     end
     pending.access <= '0;
@@ -241,6 +244,7 @@ module dgf_lsu_load
       ag.size          = exec_ld.uop.f.mem_size;
       ag.unsigned_load = exec_ld.uop.f.mem_unsigned;
       ag.lr            = (exec_ld.uop.f.fu == FU_AMO);
+      ag.pc_hash       = exec_ld.uop.pc.addr[9:2];
       ag.vaddr         = sum[VADDR_W-1:0];
       ag.tval          = sum;
       // the range of the full sum is checked in DC1, off the adder's path
@@ -267,7 +271,7 @@ module dgf_lsu_load
   assign dc_valid   = ag_live && translated(ag.pass);
   assign dc_index   = ag.access[PAGE_OFFSET_W-1:0];
   assign dc_id      = ag.lq.idx;
-  assign dc_pc_hash = exec_ld.valid ? exec_ld.uop.pc.addr[9:2] : 8'h00;
+  assign dc_pc_hash = ag.pc_hash;
 
   // first pass fills its entry
   always_comb begin
@@ -282,6 +286,7 @@ module dgf_lsu_load
     fill.pdst_fp       = ag.pdst_fp;
     fill.rob           = ag.rob;
     fill.sq            = ag.sq;
+    fill.pc_hash       = ag.pc_hash;
   end
 
   // DC1

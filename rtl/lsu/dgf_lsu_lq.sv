@@ -91,6 +91,7 @@ module dgf_lsu_lq
   rob_id_t                               rob           [LQ_DEPTH];
   sq_id_t                                sq            [LQ_DEPTH];
   sq_id_t                                named_store   [LQ_DEPTH];
+  logic       [         7:0]             pc_hash       [LQ_DEPTH];
 
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
@@ -242,6 +243,7 @@ module dgf_lsu_lq
     replay.pdst_fp       = pdst_fp[r];
     replay.rob           = rob[r];
     replay.sq            = sq[r];
+    replay.pc_hash       = pc_hash[r];
     if (bus_error[r]) replay.pass = PASS_FAULT;
     else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
     else if (split[r]) replay.pass = phase[r] ? PASS_SPLIT_HI : PASS_SPLIT_LO;
@@ -405,6 +407,7 @@ module dgf_lsu_lq
         pdst_fp[e]       <= fill.pdst_fp;
         rob[e]           <= fill.rob;
         sq[e]            <= fill.sq;
+        pc_hash[e]       <= fill.pc_hash;
       end
     end
   end

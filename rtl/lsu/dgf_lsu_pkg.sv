@@ -95,6 +95,7 @@ package dgf_lsu_pkg;
     logic                pdst_fp;
     rob_id_t             rob;
     sq_id_t              sq;
+    logic [7:0]          pc_hash;
   } lq_fill_t;
 
   // a load queue entry as the pipe needs it on a replay
@@ -111,6 +112,7 @@ package dgf_lsu_pkg;
     logic               pdst_fp;
     rob_id_t            rob;
     sq_id_t             sq;
+    logic [7:0]         pc_hash;
     logic               woken;
   } lq_replay_t;
 
