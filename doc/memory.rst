@@ -74,9 +74,17 @@ order across the group:
 An LFST entry is cleared when its store's address pass writes the store
 queue, when a mispredict kills its store, and on every flush. An entry
 therefore never names a store that has drained or been squashed, and a
-store-queue ID that is reused cannot be waited on. A killed entry is not
-pointed back at an older store of the same set, so a load refetched after
-the mispredict can pass that store and violate once more.
+store-queue ID that is reused cannot be waited on.
+
+After a mispredict, a set whose entry was killed is pointed back at the
+youngest surviving store of the set whose address is still unknown, so a
+refetched load waits for that store. Each store-queue entry keeps the set
+ID it was dispatched with. In the cycle of the kill, every killed store
+whose predecessor in its set survives is marked, and in each following
+cycle one marked store writes its predecessor into the LFST entry of its
+set. The write is skipped when the entry has been written again since the
+kill, when the predecessor has written its address, or when a flush or
+another kill comes first (a second kill replaces the marks).
 
 In DC1 a load whose named store is still in the store queue with its
 address unknown goes to sleep. It wakes when that store's address pass
@@ -120,6 +128,11 @@ The SSIT is cleared every 65,536 committed macro-ops (a fused pair counts
 once) and after reset. A clear writes one row a cycle for 128 cycles, and
 during a clear every lookup names nothing and a training is dropped. A
 training that arrives while another one is in progress is also dropped.
+The two SSIT reads of a training use the read port of a dispatch slot that
+has no lookup in that cycle and wait while all four slots have one, so a
+lookup is never lost to a training. This matters because the load that
+trains is refetched first and dispatches in slot 0 while its own training
+reads the table.
 
 Events
 ~~~~~~
@@ -138,6 +151,11 @@ Events
    * - 17
      - a load is held in DC2 because an older store that writes one of its
        bytes has no data yet (once each time).
+
+Events 16 and 17 count every hold, also the holds of loads that are later
+squashed by a mispredict or flushed by a violation. A load refetched after
+a violation can therefore be counted twice in one iteration of a loop, and
+so can a load that waits for two stores in turn.
 
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~

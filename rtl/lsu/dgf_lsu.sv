@@ -221,6 +221,9 @@ module dgf_lsu
   logic sta_known;
   logic [SQ_IDX_W-1:0] sta_known_sq;
   logic sta_searched;
+  logic restore_valid;
+  logic [SSID_W-1:0] restore_set;
+  sq_id_t restore_sq;
   logic search_hit;
   lq_id_t search_hit_lq;
   logic [SSIT_IDX_W-1:0] marking_store_index;
@@ -278,6 +281,9 @@ module dgf_lsu
       .commit_valid     (commit.valid),
       .sta_known        (sta_known),
       .sta_known_sq     (sta_known_sq),
+      .restore_valid    (restore_valid),
+      .restore_set      (restore_set),
+      .restore_sq       (restore_sq),
       .train_valid      (flush.valid && flush.replay && violation.valid),
       .train_load_pc    (flush.pc.addr[SSIT_PC_W:1]),
       .train_store_index(violation.store),
@@ -435,6 +441,9 @@ module dgf_lsu
       .pred_named          (pred_named),
       .pred_sq             (pred_sq),
       .addr_known          (addr_known),
+      .restore_valid       (restore_valid),
+      .restore_set         (restore_set),
+      .restore_sq          (restore_sq),
       .walk_pending        (walk_pending),
       .retry_take          (retry_take),
       .retry               (retry),

@@ -19,6 +19,7 @@ package dgf_lsu_pkg;
     logic [SQ_IDX_W-1:0] self;
     logic                named;
     sq_id_t              sq;
+    logic [SSID_W-1:0]   set;
   } set_name_t;
 
   // what a trip down the load pipe does

@@ -35,6 +35,9 @@ module dgf_lsu_sq
     output logic                         pred_named,
     output sq_id_t                       pred_sq,
     output logic      [    SQ_DEPTH-1:0] addr_known,
+    output logic                         restore_valid,
+    output logic      [      SSID_W-1:0] restore_set,
+    output sq_id_t                       restore_sq,
 
     // retried store passes
     input  logic      walk_pending,
@@ -139,6 +142,7 @@ module dgf_lsu_sq
   preg_t                    pdst         [SQ_DEPTH];
   logic      [SQ_DEPTH-1:0] pdst_valid;
   sq_id_t                   pred         [SQ_DEPTH];
+  logic      [  SSID_W-1:0] set_id       [SQ_DEPTH];
   logic      [    DW_W-1:0] hi_dw        [SQ_DEPTH];
   logic      [SQ_DEPTH-1:0] hi_fault;
   logic      [SQ_DEPTH-1:0] hi_page;
@@ -598,7 +602,10 @@ module dgf_lsu_sq
   always_ff @(posedge clk) begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       for (int w = 0; w < QUEUE_WRITES; w++) begin
-        if (set_write[w].valid && (set_write[w].self == sq_idx_t'(e))) pred[e] <= set_write[w].sq;
+        if (set_write[w].valid && (set_write[w].self == sq_idx_t'(e))) begin
+          pred[e]   <= set_write[w].sq;
+          set_id[e] <= set_write[w].set;
+        end
       end
       if (sta.valid && (sta.sq == sq_idx_t'(e)) && (sta.pass != SPASS_SPLIT_HI)) begin
         addr[e] <= sta.addr;
@@ -630,6 +637,35 @@ module dgf_lsu_sq
   assign pred_named = pred_valid[pred_query];
   assign pred_sq    = pred[pred_query];
   assign addr_known = addr_valid;
+
+  // After a kill, the oldest killed store of each set whose predecessor survives hands that
+  // predecessor back to the set's LFST entry, one set a cycle. The killed entries keep their
+  // contents until dispatch reuses them, which takes longer than the few sets to restore.
+  logic [SQ_DEPTH-1:0] boundary;
+  logic [SQ_DEPTH-1:0] restore_pending;
+  logic [SQ_DEPTH-1:0] restore_pick;
+  sq_idx_t restore_index;
+
+  always_comb begin
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      boundary[e] = valid[e] && killed[e] && pred_valid[e] && sq_before(pred[e], kill_sq);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) restore_pending <= '0;
+    else if (kill_valid) restore_pending <= boundary;
+    else restore_pending <= restore_pending & ~restore_pick & ~allocated;
+  end
+
+  assign restore_pick = lowest_one(restore_pending);
+  assign restore_index = encode(restore_pick);
+  assign restore_set = set_id[restore_index];
+  assign restore_sq = pred[restore_index];
+  assign restore_valid = (|restore_pick) && !flush && !kill_valid && valid[restore_sq.idx] &&
+      !addr_valid[restore_sq.idx] && (entry_id(
+      restore_sq.idx, head_id
+  ) == restore_sq);
 
   // ordering frontier: the oldest store whose address is unknown, else the tail
   always_ff @(posedge clk) begin

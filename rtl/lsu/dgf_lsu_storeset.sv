@@ -23,6 +23,11 @@ module dgf_lsu_storeset
     input logic                sta_known,
     input logic [SQ_IDX_W-1:0] sta_known_sq,
 
+    // youngest surviving store of a set after a kill
+    input logic                restore_valid,
+    input logic   [SSID_W-1:0] restore_set,
+    input sq_id_t              restore_sq,
+
     // training at a replay flush
     input logic                  train_valid,
     input logic [ SSIT_PC_W-1:0] train_load_pc,
@@ -43,6 +48,7 @@ module dgf_lsu_storeset
   localparam int RowIndexW = $clog2(Rows);
   localparam int RowEntryW = $clog2(RowEntries);
   localparam int RowBits = RowEntries * EntryBits;
+  localparam int SlotW = $clog2(RENAME_WIDTH);
 
   typedef logic [RowIndexW-1:0] row_index_t;
   typedef logic [RowBits-1:0] row_t;
@@ -96,6 +102,7 @@ module dgf_lsu_storeset
   } train_state_e;
 
   train_state_e train_state;
+  logic steal;
   logic [SSIT_IDX_W-1:0] train_load;
   logic [SSIT_IDX_W-1:0] train_store;
   row_t load_row;
@@ -125,8 +132,8 @@ module dgf_lsu_storeset
         TRAIN_IDLE: begin
           if (train_valid && !walking) train_state <= TRAIN_READ_LOAD;
         end
-        TRAIN_READ_LOAD:  train_state <= TRAIN_READ_STORE;
-        TRAIN_READ_STORE: train_state <= TRAIN_WRITE_LOAD;
+        TRAIN_READ_LOAD:  if (steal) train_state <= TRAIN_READ_STORE;
+        TRAIN_READ_STORE: if (steal) train_state <= TRAIN_WRITE_LOAD;
         TRAIN_WRITE_LOAD: train_state <= TRAIN_WRITE_STORE;
         default: begin
           train_state <= TRAIN_IDLE;
@@ -150,22 +157,40 @@ module dgf_lsu_storeset
   logic write_en;
   row_index_t write_row;
   row_t write_data;
-  logic steal;
+  logic [SlotW-1:0] steal_port;
+  logic [SlotW-1:0] train_port;
+  logic load_read;
+  row_t train_data;
 
-  // training reads take slot 0's port, and that slot's lookup names nothing
-  assign steal = (train_state == TRAIN_READ_LOAD) || (train_state == TRAIN_READ_STORE);
-
+  // A training read takes the port of a slot without a lookup and waits while every slot has
+  // one. Taking a busy slot would name nothing for its load, and after a replay flush that
+  // load is the refetched one in slot 0, which then violates again.
   always_comb begin
+    steal = 1'b0;
+    steal_port = '0;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       read_en[slot]  = lookup_load[slot] || lookup_store[slot];
       read_row[slot] = pc_index(lookup_pc[slot]) [SSIT_IDX_W-1-:RowIndexW];
+      if (!read_en[slot]) begin
+        steal = 1'b1;
+        steal_port = SlotW'(slot);
+      end
     end
+    steal = steal && ((train_state == TRAIN_READ_LOAD) || (train_state == TRAIN_READ_STORE));
     if (steal) begin
-      read_en[0] = 1'b1;
-      read_row[0] = (train_state == TRAIN_READ_LOAD) ? train_load[SSIT_IDX_W-1-:RowIndexW] :
-          train_store[SSIT_IDX_W-1-:RowIndexW];
+      read_en[steal_port] = 1'b1;
+      read_row[steal_port] = (train_state == TRAIN_READ_LOAD) ?
+          train_load[SSIT_IDX_W-1-:RowIndexW] : train_store[SSIT_IDX_W-1-:RowIndexW];
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) load_read <= 1'b0;
+    else load_read <= steal && (train_state == TRAIN_READ_LOAD);
+    if (steal) train_port <= steal_port;
+  end
+
+  assign train_data = read_data[train_port];
 
   for (genvar copy = 0; copy < RENAME_WIDTH; copy++) begin : g_ssit
     dgf_ram_1r1w #(
@@ -187,18 +212,18 @@ module dgf_lsu_storeset
   ssit_entry_t store_entry;
 
   always_ff @(posedge clk) begin
-    if (train_state == TRAIN_READ_STORE) load_row <= read_data[0];
+    if (load_read) load_row <= train_data;
     if (train_state == TRAIN_WRITE_LOAD) load_row_new <= write_data;
   end
 
   assign load_entry = row_entry(load_row, train_load[RowEntryW-1:0]);
   assign store_entry = row_entry(
-      (train_state == TRAIN_WRITE_LOAD) ? read_data[0] : store_row_held, train_store[RowEntryW-1:0]
+      (train_state == TRAIN_WRITE_LOAD) ? train_data : store_row_held, train_store[RowEntryW-1:0]
   );
   assign train_known = load_entry.valid || store_entry.valid;
 
   always_ff @(posedge clk) begin
-    if (train_state == TRAIN_WRITE_LOAD) store_row_held <= read_data[0];
+    if (train_state == TRAIN_WRITE_LOAD) store_row_held <= train_data;
   end
 
   always_comb begin
@@ -252,20 +277,17 @@ module dgf_lsu_storeset
   logic [RENAME_WIDTH-1:0] looked_load;
   logic [RENAME_WIDTH-1:0] looked_store;
   logic looked_blind;
-  logic looked_stolen;
   logic [SQ_DEPTH-1:0][SSIT_IDX_W-1:0] store_table_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      looked_load   <= '0;
-      looked_store  <= '0;
-      looked_blind  <= 1'b1;
-      looked_stolen <= 1'b0;
+      looked_load  <= '0;
+      looked_store <= '0;
+      looked_blind <= 1'b1;
     end else begin
-      looked_load   <= lookup_load;
-      looked_store  <= lookup_store;
-      looked_blind  <= walking;
-      looked_stolen <= steal;
+      looked_load  <= lookup_load;
+      looked_store <= lookup_store;
+      looked_blind <= walking;
     end
   end
 
@@ -304,7 +326,7 @@ module dgf_lsu_storeset
       ssit_entry_t entry;
       lfst_entry_t last;
       entry = row_entry(read_data[slot], looked[slot].at);
-      entry.valid = entry.valid && !looked_blind && !(looked_stolen && slot == 0);
+      entry.valid = entry.valid && !looked_blind;
       last = current[entry.id];
       if (looked_load[slot] && loads < 2'd2) begin
         load_name[loads[0]].valid = !flush && !(kill_valid && !lq_before(looked[slot].lq, kill_lq));
@@ -320,6 +342,7 @@ module dgf_lsu_storeset
         store_name[stores[0]].named = entry.valid && last.valid;
         store_name[stores[0]].sq = last.sq;
         store_name[stores[0]].self = looked[slot].sq.idx;
+        store_name[stores[0]].set = entry.id;
         if (entry.valid) current[entry.id] = '{valid: 1'b1, sq: looked[slot].sq};
         stores = stores + 1'b1;
       end
@@ -342,7 +365,7 @@ module dgf_lsu_storeset
         for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
           ssit_entry_t entry;
           entry = row_entry(read_data[slot], looked[slot].at);
-          if (looked_store[slot] && entry.valid && !looked_blind && !(looked_stolen && slot == 0) &&
+          if (looked_store[slot] && entry.valid && !looked_blind &&
               (int'(entry.id) == set) && !(kill_valid && !sq_before(
                   looked[slot].sq, kill_sq
               ))) begin
@@ -355,6 +378,10 @@ module dgf_lsu_storeset
           lfst[set].sq    <= written;
         end else if (clear) begin
           lfst[set].valid <= 1'b0;
+        end else if (restore_valid && (int'(restore_set) == set) && !lfst[set].valid &&
+                     !(sta_known && (restore_sq.idx == sta_known_sq))) begin
+          lfst[set].valid <= 1'b1;
+          lfst[set].sq    <= restore_sq;
         end
       end
     end
