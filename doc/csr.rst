@@ -416,9 +416,11 @@ the reference model, which takes their values from the core.
    * - 15
      - Load flushed and refetched for a memory-ordering violation.
    * - 16
-     - Load held by the store-set predictor for an older store.
+     - Committed load that was held at least once by the store-set
+       predictor for an older store.
    * - 17
-     - Load held for the data of an older store that writes its bytes.
+     - Committed load that was held at least once for the data of an older
+       store that writes its bytes.
    * - 18
      - L2 TLB miss.
    * - 19

@@ -146,16 +146,16 @@ Events
    * - 15
      - a load marked by a STA is flushed at the ROB head (once a flush).
    * - 16
-     - a load is held in DC2 because its named store's address is unknown
-       (once each time).
+     - a load commits that was held in DC2 at least once because its named
+       store's address was unknown.
    * - 17
-     - a load is held in DC2 because an older store that writes one of its
-       bytes has no data yet (once each time).
+     - a load commits that was held in DC2 at least once because an older
+       store that writes one of its bytes had no data yet.
 
-Events 16 and 17 count every hold, also the holds of loads that are later
-squashed by a mispredict or flushed by a violation. A load refetched after
-a violation can therefore be counted twice in one iteration of a loop, and
-so can a load that waits for two stores in turn.
+A load that is squashed or flushed is not counted, so a loop counts each
+held load once however often it was refetched. Each load-queue entry keeps
+one bit for each of the two holds. When more than one held load commits in
+a cycle, the event is pulsed in the following cycles, once a cycle.
 
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~

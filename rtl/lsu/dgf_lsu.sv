@@ -229,6 +229,8 @@ module dgf_lsu
   logic [SSIT_IDX_W-1:0] marking_store_index;
   logic set_wait_event;
   logic data_wait_event;
+  logic [2:0] commit_held_set;
+  logic [2:0] commit_held_data;
 
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++)
@@ -380,6 +382,10 @@ module dgf_lsu
       .flush            (flush.valid),
       .fill             (fill),
       .update           (lq_update),
+      .held_set         (set_wait_event),
+      .held_data        (data_wait_event),
+      .commit_held_set  (commit_held_set),
+      .commit_held_data (commit_held_data),
       .set_write        (load_name),
       .named_query      (named_query),
       .named_valid      (named_valid),
@@ -992,16 +998,26 @@ module dgf_lsu
     end
   end
 
-  // memory ordering events
+  // memory ordering events; up to four held loads commit in a cycle and leave one a cycle
+  localparam int HeldCountW = LQ_IDX_W + 1;
+
+  logic [HeldCountW-1:0] set_held_owed;
+  logic [HeldCountW-1:0] data_held_owed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.order_violation <= 1'b0;
       events.store_set_wait  <= 1'b0;
       events.store_data_wait <= 1'b0;
+      set_held_owed          <= '0;
+      data_held_owed         <= '0;
     end else begin
       events.order_violation <= flush.valid && flush.replay;
-      events.store_set_wait  <= set_wait_event;
-      events.store_data_wait <= data_wait_event;
+      events.store_set_wait <= (set_held_owed != '0);
+      events.store_data_wait <= (data_held_owed != '0);
+      set_held_owed <= set_held_owed + HeldCountW'(commit_held_set) - HeldCountW'(set_held_owed != '0);
+      data_held_owed <= data_held_owed + HeldCountW'(commit_held_data) -
+          HeldCountW'(data_held_owed != '0);
     end
   end
 

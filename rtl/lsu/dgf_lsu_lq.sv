@@ -21,6 +21,12 @@ module dgf_lsu_lq
     // writes from the load pipe
     input lq_fill_t         fill,
     input lq_update_t [1:0] update,
+    input logic             held_set,
+    input logic             held_data,
+
+    // committed loads that were held
+    output logic [2:0] commit_held_set,
+    output logic [2:0] commit_held_data,
 
     // named stores from the store-set predictor
     input  set_name_t [QUEUE_WRITES-1:0] set_write,
@@ -79,6 +85,8 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0]             mark;
   logic       [LQ_DEPTH-1:0]             has_addr;
   logic       [LQ_DEPTH-1:0]             named;
+  logic       [LQ_DEPTH-1:0]             set_held;
+  logic       [LQ_DEPTH-1:0]             data_held;
 
   // entry contents
   logic       [ VADDR_W-1:0]             vaddr         [LQ_DEPTH];
@@ -163,6 +171,15 @@ module dgf_lsu_lq
       tail_id <= tail_next;
       lq_free <= (LQ_IDX_W + 1)'(LQ_DEPTH) - count_next;
       for (int k = 0; k < RENAME_WIDTH; k++) next_lq[k] <= lq_add(tail_next, 3'(k));
+    end
+  end
+
+  always_comb begin
+    commit_held_set  = '0;
+    commit_held_data = '0;
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      commit_held_set  = commit_held_set + 3'(released[e] && set_held[e]);
+      commit_held_data = commit_held_data + 3'(released[e] && data_held[e]);
     end
   end
 
@@ -351,6 +368,8 @@ module dgf_lsu_lq
         mark[e]      <= 1'b0;
         has_addr[e]  <= 1'b0;
         named[e]     <= 1'b0;
+        set_held[e]  <= 1'b0;
+        data_held[e] <= 1'b0;
       end else if (killed[e] || released[e]) begin
         valid[e] <= 1'b0;
       end else begin
@@ -360,6 +379,8 @@ module dgf_lsu_lq
         end
         if (fill.valid && (fill.lq == lq_idx_t'(e))) has_addr[e] <= 1'b1;
         if (hit[e]) mark[e] <= 1'b1;
+        if (held_set && (update[0].lq == lq_idx_t'(e))) set_held[e] <= 1'b1;
+        if (held_data && (update[0].lq == lq_idx_t'(e))) data_held[e] <= 1'b1;
 
         if (updated[e]) begin
           state[e]     <= written[e].state;
