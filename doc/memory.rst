@@ -191,10 +191,18 @@ A split load makes three passes through the LD pipe:
 
 The split buffer is one 64-bit register shared by the load queue. A LO
 pass is replayed only while no other split load owns the buffer, and
-ownership lasts from the replay of the LO pass until its HI pass writes
-back or stops. A HI pass that stops (cache miss, nack, DTLB miss, missing
-store data) clears ``phase``, so the load repeats its LO pass when it is
-woken. Replay select stays oldest first among the entries that may go.
+ownership lasts from the replay of the LO pass until the replay of its HI
+pass, or until the LO pass stops. A LO pass taken after that reaches DC3
+after the HI pass has read the buffer. A HI pass that stops (cache miss,
+nack, DTLB miss, missing store data) clears ``phase``, so the load repeats
+its LO pass when it is woken. Replay select stays oldest first among the
+entries that may go.
+
+A LO replay taken in cycle *t* ends in DC3 in cycle *t* + 4, and its HI
+replay can be taken in cycle *t* + 5. The next LO replay can then be taken
+in cycle *t* + 6, so independent split loads that hit complete at best at
+one every six cycles, and each of them takes the LD pipe for three of
+those cycles.
 
 A split store makes its address passes in the ST pipe in this order:
 

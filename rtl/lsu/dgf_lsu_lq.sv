@@ -223,10 +223,12 @@ module dgf_lsu_lq
       (update[1].valid && (update[1].lq == split_holder) && !update[1].phase) ||
       killed[split_holder] || released[split_holder];
 
+  // The buffer is free again once the upper pass is taken, because a lower pass taken later
+  // reaches DC3 after it.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) split_busy <= 1'b0;
     else if (replay_take && (replay.pass == PASS_SPLIT_LO)) split_busy <= 1'b1;
-    else if (split_release) split_busy <= 1'b0;
+    else if (split_release || (replay_take && (replay.pass == PASS_SPLIT_HI))) split_busy <= 1'b0;
     if (replay_take && (replay.pass == PASS_SPLIT_LO)) split_holder <= replay.lq.idx;
   end
 
