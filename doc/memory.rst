@@ -99,7 +99,7 @@ Violations
 ~~~~~~~~~~
 
 Every STA that completes searches the load queue as stated above. This
-includes the STA of SC and of AMOs, and the LO pass of a split store,
+includes the STA of SC and of AMOs, and the second pass of a split store,
 which searches both doublewords. A load matches when any byte it read,
 from the cache or forwarded, is written by the store. The page number is
 not compared, so a match in another page costs a refetch but is never
@@ -160,119 +160,12 @@ a cycle, the event is pulsed in the following cycles, once a cycle.
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
 
-A load or store to main memory that crosses a doubleword is split into two
-halves, the lower doubleword (LO) and the upper one (HI). Both halves run
-in the LD or ST pipe as soon as they are ready, without waiting for the ROB
-head, whether they cross a line or a page. Each half is translated,
-PMP-checked and searched against the other queue on its own. An access
-that stays inside one doubleword is not split, and a misaligned access to
-an I/O region takes an access fault.
-
-A split load makes three passes through the LD pipe:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Pass
-     - Action
-   * - first
-     - The issued pass translates the lower page and waits for a named
-       store as any load does. When it finds the access crossing, it ends
-       in DC2 and sets the entry's ``split`` bit with ``phase`` clear, and
-       the entry is ready at once.
-   * - LO
-     - A replay reads the lower doubleword with its forwarded bytes and
-       keeps it in the split buffer. The entry is then ready with
-       ``phase`` set.
-   * - HI
-     - A replay reads the upper doubleword, merges it with the split
-       buffer and writes the register.
-
-The split buffer is one 64-bit register shared by the load queue. A LO
-pass is replayed only while no other split load owns the buffer, and
-ownership lasts from the replay of the LO pass until the replay of its HI
-pass, or until the LO pass stops. A LO pass taken after that reaches DC3
-after the HI pass has read the buffer. A HI pass that stops (cache miss,
-nack, DTLB miss, missing store data) clears ``phase``, so the load repeats
-its LO pass when it is woken. Replay select stays oldest first among the
-entries that may go.
-
-A LO replay taken in cycle *t* ends in DC3 in cycle *t* + 4, and its HI
-replay can be taken in cycle *t* + 5. The next LO replay can then be taken
-in cycle *t* + 6, so independent split loads that hit complete at best at
-one every six cycles, and each of them takes the LD pipe for three of
-those cycles.
-
-A split store makes its address passes in the ST pipe in this order:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 86
-
-   * - Pass
-     - Action
-   * - first
-     - The issued pass computes the address, keeps the store-set order
-       and, when the access crosses, sets the entry waiting with
-       ``STA_SPLIT``.
-   * - HI
-     - A retry translates the upper page and writes the upper half's
-       fields into the entry. Nothing becomes visible to loads.
-   * - LO
-     - A retry translates the lower page and decides the fault of the
-       whole store. Without a fault it writes the lower physical address,
-       the address becomes known, and the store-queue search, forwarding,
-       wakes and the load-queue search all see both halves from then on.
-
-A retry of ``STA_SPLIT`` is picked like a DTLB retry, as soon as no walk is
-pending. A half whose page needs its D bit set cannot set it while
-speculative. The entry then waits with ``STA_SPLIT_HEAD``, which is retried
-only when the store is at the ROB head and asks the DTLB for the D bit.
-
-The store-queue entry holds these fields for the upper half:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - Field
-     - Bits
-     - Contents
-   * - ``hi_done``
-     - 1
-     - The HI pass has written the fields below.
-   * - ``hi_dw``
-     - 37
-     - Physical doubleword number (address bits 39:3) of the upper half.
-   * - ``hi_fault``, ``hi_page``
-     - 2
-     - The upper page faulted, and whether with a page fault or an
-       access fault.
-   * - ``hi_io``
-     - 1
-     - The upper half lies in an I/O region.
-   * - ``half_landed``
-     - 1
-     - The drain has landed the lower half.
-
-The faults of a split access are checked in this order, and the first one
-found is taken with the ``xtval`` of its half: the range of the full
-address, a page or access fault of the lower half, an I/O lower half, a
-fault of the upper half, an I/O upper half. ``xtval`` holds the original
-address for the lower half and the first byte of the upper page for the
-upper half. A faulting store never sets its address known, so no byte of it
-is forwarded or drained.
-
-A split store drains as two writes, the lower doubleword first, and is
-never merged with its neighbours. It stays matched by the store-queue
-search until the upper write has landed.
-
-A STA searches the load queue in both of its doublewords, and a load entry
-matches in both of its own. A split load counts as having read its bytes
-from the DC1 cycle of its LO pass on, so a STA that meets it between the
-LO and HI passes marks it, and the mark is reported when the HI pass
-completes.
+A load or store to main memory that crosses a doubleword waits until it
+is the oldest macro-op and then runs as two passes, the lower doubleword
+first. Each half is translated and checked on its own. A fault in either
+half of a store faults the whole store before any byte becomes drainable,
+and ``xtval`` holds the lowest address of the half that failed. A
+misaligned access to an I/O region takes an access fault.
 
 Store drain
 ~~~~~~~~~~~

@@ -201,6 +201,7 @@ module dgf_lsu
   logic split_hi_fault;
   exc_cause_e split_hi_cause;
   logic split_hi_io;
+  logic split_hi_done;
   logic split_hi_faulted;
   exc_cause_e split_hi_fault_cause;
   logic split_hi_is_io;
@@ -299,7 +300,6 @@ module dgf_lsu
   typedef struct packed {
     logic               valid;
     store_pass_e        pass;
-    logic               head;
     sq_id_t             sq;
     logic [VADDR_W-1:0] vaddr;
     logic               bad;
@@ -459,7 +459,7 @@ module dgf_lsu
       .split_hi_fault      (split_hi_fault),
       .split_hi_cause      (split_hi_cause),
       .split_hi_io         (split_hi_io),
-      .split_query         (sa1.sq.idx),
+      .split_hi_done       (split_hi_done),
       .split_hi_faulted    (split_hi_faulted),
       .split_hi_fault_cause(split_hi_fault_cause),
       .split_hi_is_io      (split_hi_is_io),
@@ -673,7 +673,6 @@ module dgf_lsu
     end else if (retry_take) begin
       sa0.valid      = 1'b1;
       sa0.pass       = retry.pass;
-      sa0.head       = retry.head;
       sa0.sq.idx     = retry.sq;
       sa0.sq.wrap    = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
       sa0.vaddr      = retry.vaddr;
@@ -701,7 +700,6 @@ module dgf_lsu
   logic sa1_live;
   logic sa1_misaligned;
   logic sa1_split;
-  logic sa1_split_pass;
   logic sa1_at_head;
   logic [VADDR_W-1:0] sa1_access;
   logic [VADDR_W-1:0] sa1_hi;
@@ -728,8 +726,8 @@ module dgf_lsu
   assign sa1_live = sa1.valid && !store_dies(sa1.sq, kill_valid, branch.sq, flush.valid);
   assign sa1_misaligned = misaligned(sa1.vaddr[2:0], sa1.size);
   assign sa1_split = crosses(sa1.vaddr[2:0], sa1.size);
-  assign sa1_split_pass = (sa1.pass == SPASS_SPLIT_HI) || (sa1.pass == SPASS_SPLIT_LO);
-  assign sa1_at_head = sa1.head;
+  assign sa1_at_head = (sa1.pass == SPASS_DIRTY) || (sa1.pass == SPASS_SPLIT_HI) ||
+      (sa1.pass == SPASS_SPLIT_LO);
   assign sa1_hi = {sa1.vaddr[VADDR_W-1:3] + VDW_W'(1), 3'b000};
   assign sa1_hi_tval = (sa1_hi[PAGE_OFFSET_W-1:3] == '0) ? vaddr_sext(
       '{invalid: 1'b0, addr: sa1_hi}
@@ -745,7 +743,7 @@ module dgf_lsu
   assign tlb_dirty = {sa1_at_head, 1'b0};
 
   always_comb begin
-    sta_wait_e split_wait;
+    logic wait_here;
     sa1_result            = '0;
     sa1_result.valid      = sa1_live;
     sa1_result.sq         = sa1.sq.idx;
@@ -762,7 +760,7 @@ module dgf_lsu
     sa1_fault             = 1'b0;
     sa1_cause             = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
     sa1_tval              = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi_tval : sa1.tval;
-    split_wait            = sa1.head ? STA_SPLIT_HEAD : STA_SPLIT;
+    wait_here             = (sa1.pass == SPASS_SPLIT_HI) || (sa1.pass == SPASS_SPLIT_LO);
     if (sa1_bad) begin
       sa1_fault = 1'b1;
       sa1_cause = sa1.bad ? sa1.cause :
@@ -772,18 +770,17 @@ module dgf_lsu
     end else if (sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY)) begin
       sa1_result.wait_kind = STA_SPLIT;
     end else if (!tlb_hit[1]) begin
-      sa1_result.wait_kind = sa1_split_pass ? split_wait : STA_TLB;
-    end else if (sa1.pass == SPASS_SPLIT_HI) begin
-      // the upper half is recorded and its fault is taken by the lower pass
-      sa1_result.wait_kind = split_hi_write ? split_wait : STA_SPLIT_HEAD;
+      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_TLB;
     end else if (tlb_page_fault[1] || tlb_access_fault[1]) begin
       sa1_fault = 1'b1;
     end else if (tlb_dirty_needed[1]) begin
-      sa1_result.wait_kind = sa1_split_pass ? STA_SPLIT_HEAD : STA_DIRTY;
+      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_DIRTY;
     end else if (tlb_io[1] && (sa1.atomic || sa1_misaligned)) begin
       sa1_fault = 1'b1;
       sa1_cause = EXC_STORE_ACCESS;
-    end else if (sa1.pass == SPASS_SPLIT_LO && split_hi_faulted) begin
+    end else if (sa1.pass == SPASS_SPLIT_HI) begin
+      sa1_result.wait_kind = STA_SPLIT;
+    end else if (sa1.pass == SPASS_SPLIT_LO && split_hi_done && split_hi_faulted) begin
       sa1_fault = 1'b1;
       sa1_cause = split_hi_fault_cause;
       sa1_tval  = sa1_hi_tval;
@@ -802,8 +799,8 @@ module dgf_lsu
       (tlb_page_fault[1] || tlb_access_fault[1]);
 
   // upper half of a split store
-  assign split_hi_write = sa1_live && (sa1.pass == SPASS_SPLIT_HI) && tlb_valid[1] &&
-      tlb_hit[1] && (split_hi_fault || !tlb_dirty_needed[1]);
+  assign split_hi_write = sa1_live && (sa1.pass == SPASS_SPLIT_HI) && !sa1_bad && tlb_hit[1] &&
+      !tlb_dirty_needed[1];
   assign split_hi_dw = sa1_paddr[PADDR_W-1:3];
   assign split_hi_fault = tlb_page_fault[1] || tlb_access_fault[1];
   assign split_hi_cause = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
@@ -979,7 +976,7 @@ module dgf_lsu
   always_ff @(posedge clk) begin
     if (!rst_n || flush.valid) side_effect <= 1'b0;
     else if ((head_idle && head_start.valid && !head_start.lr) || atomic_start ||
-             (retry_take && retry.head))
+             (retry_take && (retry.pass != SPASS_RETRY)))
       side_effect <= 1'b1;
     else if (commit.valid[0]) side_effect <= 1'b0;
   end

@@ -147,7 +147,6 @@ module dgf_lsu_load
     load_wait_e reason;
     logic       head_op;
     logic       started;
-    logic       split;
   } verdict_t;
 
   function automatic logic translated(pass_e pass);
@@ -331,14 +330,7 @@ module dgf_lsu_load
   ) && !addr_known[dc1_named_sq.idx];
 
   always_comb begin
-    verdict = '{
-        fault: 1'b0,
-        sleep: 1'b0,
-        reason: WAIT_STA,
-        head_op: 1'b0,
-        started: 1'b0,
-        split: 1'b0
-    };
+    verdict = '{fault: 1'b0, sleep: 1'b0, reason: WAIT_STA, head_op: 1'b0, started: 1'b0};
     if (translated(dc1.pass)) begin
       if (dc1_bad) begin
         verdict.fault = 1'b1;
@@ -358,13 +350,12 @@ module dgf_lsu_load
         end else begin
           verdict.reason = WAIT_HEAD;
         end
-      end else if (set_wait) begin
-        verdict.sleep  = 1'b1;
-        verdict.reason = WAIT_STA;
       end else if (crosses(dc1.vaddr[2:0], dc1.size) && dc1.pass == PASS_NORMAL) begin
         verdict.sleep  = 1'b1;
         verdict.reason = WAIT_HEAD;
-        verdict.split  = 1'b1;
+      end else if (set_wait) begin
+        verdict.sleep  = 1'b1;
+        verdict.reason = WAIT_STA;
       end
     end
   end
@@ -415,7 +406,6 @@ module dgf_lsu_load
   logic dc2_sleep;
   load_wait_e dc2_reason;
   logic dc2_head_op;
-  logic dc2_split;
   logic dc2_live;
 
   always_ff @(posedge clk) begin
@@ -428,7 +418,6 @@ module dgf_lsu_load
     dc2_sleep               <= verdict.sleep;
     dc2_reason              <= verdict.reason;
     dc2_head_op             <= verdict.head_op;
-    dc2_split               <= verdict.split;
     forward_match           <= search_match;
     dc2_named_sq            <= dc1_named_sq;
     dc2_named_seen          <= sta_known && (sta_known_sq == dc1_named_sq.idx);
@@ -449,9 +438,9 @@ module dgf_lsu_load
     stop.state = LQ_SLEEP;
     stop.reason = dc2_reason;
     stop.head_op = dc2_head_op;
-    stop.split = (dc2.pass == PASS_SPLIT_LO) || (dc2.pass == PASS_SPLIT_HI) || dc2_split;
-    // the split buffer is given up on every stop, so the lower half is read again
-    stop.phase = 1'b0;
+    stop.split     = (dc2.pass == PASS_SPLIT_LO) || (dc2.pass == PASS_SPLIT_HI) ||
+        (dc2_reason == WAIT_HEAD && !dc2_head_op);
+    stop.phase = (dc2.pass == PASS_SPLIT_HI);
     stop.clear_mark = 1'b1;
     stop.wait_tag = forward_std_sq;
 
@@ -460,9 +449,7 @@ module dgf_lsu_load
       go = 1'b1;
     end else if (dc2_sleep) begin
       stop.valid = 1'b1;
-      if (dc2_split) begin
-        stop.state = LQ_READY;
-      end else if (dc2_reason == WAIT_STA) begin
+      if (dc2_reason == WAIT_STA) begin
         stop.wait_tag = dc2_named_sq;
         // the address that the load waits for was written while it was deciding
         if (dc2_named_seen || (sta_known && (sta_known_sq == dc2_named_sq.idx))) begin
@@ -492,7 +479,7 @@ module dgf_lsu_load
   end
 
   assign update[0] = stop;
-  assign set_wait_event = stop.valid && dc2_sleep && !dc2_split && (dc2_reason == WAIT_STA);
+  assign set_wait_event = stop.valid && dc2_sleep && (dc2_reason == WAIT_STA);
   assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
   assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault);
   assign load_cancel_pdst = dc2.pdst;
@@ -543,7 +530,7 @@ module dgf_lsu_load
   logic fails;
 
   assign fails = dc3_fault || (dc3.pass == PASS_FAULT) || (dc3.pass == PASS_ATOMIC && dc3.bad);
-  assign completes = dc3_live && ((dc3.pass != PASS_SPLIT_LO) || fails);
+  assign completes = dc3_live && (dc3.pass != PASS_SPLIT_LO);
 
   assign wb_int = completes && !fails && dc3.pdst_valid && !dc3.pdst_fp;
   assign wb_fp = completes && !fails && dc3.pdst_valid && dc3.pdst_fp;
@@ -561,8 +548,7 @@ module dgf_lsu_load
   assign done_tval = (dc3.pass == PASS_FAULT) ? vaddr_sext(
       '{invalid: 1'b0, addr: dc3.vaddr}
   ) : dc3.tval;
-  assign done_replay = ((dc3.pass == PASS_NORMAL) || (dc3.pass == PASS_SPLIT_HI)) && !fails &&
-      completing_marked;
+  assign done_replay = (dc3.pass == PASS_NORMAL) && !fails && completing_marked;
 
   assign head_consumed = dc3_live && ((dc3.pass == PASS_HEAD_DATA) || (dc3.pass == PASS_ATOMIC));
   assign atomic_done = dc3_live && (dc3.pass == PASS_ATOMIC);
@@ -571,17 +557,17 @@ module dgf_lsu_load
     update[1]        = '0;
     update[1].valid  = dc3_live && (dc3.pass != PASS_ATOMIC);
     update[1].lq     = dc3.lq.idx;
-    update[1].state  = ((dc3.pass == PASS_SPLIT_LO) && !fails) ? LQ_READY : LQ_DONE;
-    update[1].split  = (dc3.pass == PASS_SPLIT_LO) && !fails;
-    update[1].phase  = (dc3.pass == PASS_SPLIT_LO) && !fails;
+    update[1].state  = (dc3.pass == PASS_SPLIT_LO) ? LQ_READY : LQ_DONE;
+    update[1].split  = (dc3.pass == PASS_SPLIT_LO);
+    update[1].phase  = (dc3.pass == PASS_SPLIT_LO);
     update[1].reason = WAIT_STA;
   end
 
   // stages the store address search looks at
   assign pipe_valid = {
-    dc3.valid && translated(dc3.pass),
-    dc2.valid && translated(dc2.pass),
-    dc1.valid && translated(dc1.pass)
+    dc3.valid && dc3.pass == PASS_NORMAL,
+    dc2.valid && dc2.pass == PASS_NORMAL,
+    dc1.valid && dc1.pass == PASS_NORMAL
   };
   assign pipe_lq = {dc3.lq.idx, dc2.lq.idx, dc1.lq.idx};
 

@@ -206,30 +206,13 @@ module dgf_lsu_lq
         WAIT_TLB:    wakes[e] = !walk_pending;
         // only the oldest load can be the oldest macro-op
         WAIT_HEAD: begin
-          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head && (sq_head == sq[e]) && head_idle;
+          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head &&
+              (split[e] || ((sq_head == sq[e]) && head_idle));
         end
         default:     wakes[e] = head_answer && (head_answer_lq == lq_idx_t'(e));
       endcase
       wakes[e] = wakes[e] && (state[e] == LQ_SLEEP);
     end
-  end
-
-  // split buffer owner
-  logic split_busy;
-  lq_idx_t split_holder;
-  logic split_release;
-
-  assign split_release = (update[0].valid && (update[0].lq == split_holder)) ||
-      (update[1].valid && (update[1].lq == split_holder) && !update[1].phase) ||
-      killed[split_holder] || released[split_holder];
-
-  // The buffer is free again once the upper pass is taken, because a lower pass taken later
-  // reaches DC3 after it.
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) split_busy <= 1'b0;
-    else if (replay_take && (replay.pass == PASS_SPLIT_LO)) split_busy <= 1'b1;
-    else if (split_release || (replay_take && (replay.pass == PASS_SPLIT_HI))) split_busy <= 1'b0;
-    if (replay_take && (replay.pass == PASS_SPLIT_LO)) split_holder <= replay.lq.idx;
   end
 
   // replay select, oldest first; the load pipe drops a pick that a kill takes
@@ -240,8 +223,7 @@ module dgf_lsu_lq
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      ready_mask[e] = valid[e] && (state[e] == LQ_READY) &&
-          !(split[e] && !phase[e] && !bus_error[e] && split_busy);
+      ready_mask[e] = valid[e] && (state[e] == LQ_READY);
     end
     replay_pick  = first_from(ready_mask, head_id.idx);
     replay_index = encode(replay_pick);
@@ -284,32 +266,20 @@ module dgf_lsu_lq
   logic [LQ_DEPTH-1:0] match;
   logic [LQ_DEPTH-1:0] in_pipe;
 
-  logic [PAGE_OFFSET_W-4:0] key_next;
-  logic [PAGE_OFFSET_W-4:0] key_previous;
-
-  assign key_next     = search_key + 1'b1;
-  assign key_previous = search_key - 1'b1;
-
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
       logic same;
-      logic [7:0] lo_lanes;
-      logic [7:0] hi_lanes;
-      logic [PAGE_OFFSET_W-4:0] key;
       in_pipe[e] = 1'b0;
       for (int s = 0; s < 3; s++) begin
         in_pipe[e] = in_pipe[e] || (pipe_valid[s] && (pipe_lq[s] == lq_idx_t'(e)));
       end
       // the page number is not compared: a match in another page costs only a refetch
-      key = vaddr[e][PAGE_OFFSET_W-1:3];
-      lo_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b0);
-      hi_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b1);
-      same = (key == search_key) && |((lo_lanes & search_lanes) | (hi_lanes & search_hi_lanes));
-      same = same || ((key == key_next) && |(lo_lanes & search_hi_lanes));
-      same = same || ((key == key_previous) && |(hi_lanes & search_lanes));
-      // a split load holds its lower bytes in the split buffer between its two passes
-      match[e] = valid[e] && has_addr[e] && same && sq_before(search_sq, sq[e]) &&
-          (done_mask[e] || in_pipe[e] || (split[e] && phase[e]));
+      same = (vaddr[e][PAGE_OFFSET_W-1:3] == search_key) &&
+          |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_lanes);
+      same = same || ((vaddr[e][PAGE_OFFSET_W-1:3] == search_key + 9'd1) &&
+                      |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_hi_lanes));
+      match[e] = valid[e] && has_addr[e] && !split[e] && same && sq_before(search_sq, sq[e]) &&
+          (done_mask[e] || in_pipe[e]);
       hit[e] = search_valid && match[e];
     end
   end

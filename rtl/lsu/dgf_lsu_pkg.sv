@@ -53,12 +53,11 @@ package dgf_lsu_pkg;
 
   // address-side work of a store still to be done
   typedef enum logic [2:0] {
-    STA_NONE = 3'd0,  // not executed, or executed
-    STA_TLB = 3'd1,
+    STA_NONE  = 3'd0,  // not executed, or executed
+    STA_TLB   = 3'd1,
     STA_DIRTY = 3'd2,
     STA_SPLIT = 3'd3,
-    STA_ORDER = 3'd4,  // an older store of its set has no address yet
-    STA_SPLIT_HEAD = 3'd5  // a half needs its D bit set, which waits for the rob head
+    STA_ORDER = 3'd4   // an older store of its set has no address yet
   } sta_wait_e;
 
   typedef enum logic [2:0] {
@@ -140,7 +139,6 @@ package dgf_lsu_pkg;
     logic                valid;
     logic [SQ_IDX_W-1:0] sq;
     store_pass_e         pass;
-    logic                head;
     logic [VADDR_W-1:0]  vaddr;
     mem_size_e           size;
     logic                atomic;

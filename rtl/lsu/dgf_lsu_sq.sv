@@ -51,7 +51,7 @@ module dgf_lsu_sq
     input  logic                      split_hi_fault,
     input  exc_cause_e                split_hi_cause,
     input  logic                      split_hi_io,
-    input  logic       [SQ_IDX_W-1:0] split_query,
+    output logic                      split_hi_done,
     output logic                      split_hi_faulted,
     output exc_cause_e                split_hi_fault_cause,
     output logic                      split_hi_is_io,
@@ -130,8 +130,6 @@ module dgf_lsu_sq
   logic      [SQ_DEPTH-1:0] atomic_busy;
   logic      [SQ_DEPTH-1:0] pred_valid;
   logic      [SQ_DEPTH-1:0] order_free;
-  logic      [SQ_DEPTH-1:0] hi_done;
-  logic      [SQ_DEPTH-1:0] half_landed;
 
   // entry contents
   logic      [ VADDR_W-1:0] addr         [SQ_DEPTH];
@@ -143,10 +141,6 @@ module dgf_lsu_sq
   logic      [SQ_DEPTH-1:0] pdst_valid;
   sq_id_t                   pred         [SQ_DEPTH];
   logic      [  SSID_W-1:0] set_id       [SQ_DEPTH];
-  logic      [    DW_W-1:0] hi_dw        [SQ_DEPTH];
-  logic      [SQ_DEPTH-1:0] hi_fault;
-  logic      [SQ_DEPTH-1:0] hi_page;
-  logic      [SQ_DEPTH-1:0] hi_io;
 
   sq_id_t                   head_id;
   sq_id_t                   commit_id;
@@ -331,7 +325,15 @@ module dgf_lsu_sq
   logic [7:0] candidate_lanes;
   logic [DW_W-1:0] candidate_dw;
 
+  // split store upper half
+  logic split_valid;
+  sq_idx_t split_owner;
+  logic [DW_W-1:0] split_dw;
+  logic split_fault;
+  exc_cause_e split_cause;
+  logic split_io;
   logic split_lo_staged;
+  logic split_one_landed;
 
   assign send_free = !send.valid || store_ready;
   assign candidate = (drain_id != commit_id) && !fixup_now;
@@ -340,7 +342,7 @@ module dgf_lsu_sq
   assign candidate_lanes = access_lanes(
       addr[drain_id.idx][2:0], size[drain_id.idx], candidate_split && split_lo_staged
   );
-  assign candidate_dw = (candidate_split && split_lo_staged) ? hi_dw[drain_id.idx] :
+  assign candidate_dw = (candidate_split && split_lo_staged) ? split_dw :
       addr[drain_id.idx][PADDR_W-1:3];
   assign candidate_merge = candidate && !candidate_atomic && !candidate_split && stage.valid &&
       !stage.io && !is_io[drain_id.idx] && !merged_next[stage.first] &&
@@ -397,17 +399,43 @@ module dgf_lsu_sq
     return bits;
   endfunction
 
-  assign store_valid          = send.valid;
-  assign store_paddr          = send.dw;
-  assign store_data           = send.data;
-  assign store_mask           = send.lanes;
-  assign store_uncached       = send.io;
-  assign store_id             = send.first;
+  assign store_valid    = send.valid;
+  assign store_paddr    = send.dw;
+  assign store_data     = send.data;
+  assign store_mask     = send.lanes;
+  assign store_uncached = send.io;
+  assign store_id       = send.first;
 
-  // upper half of the store in SA1
-  assign split_hi_faulted     = hi_fault[split_query];
-  assign split_hi_fault_cause = hi_page[split_query] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-  assign split_hi_is_io       = hi_io[split_query];
+  // split register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_valid      <= 1'b0;
+      split_one_landed <= 1'b0;
+    end else if (split_valid && (killed[split_owner] ||
+                                 (store_done && (store_done_id == split_owner) &&
+                                  split_one_landed))) begin
+      split_valid      <= 1'b0;
+      split_one_landed <= 1'b0;
+    end else if (split_hi_write) begin
+      split_valid      <= 1'b1;
+      split_one_landed <= 1'b0;
+    end else if (store_done && (store_done_id == split_owner) && split_valid) begin
+      split_one_landed <= 1'b1;
+    end
+    if (split_hi_write) begin
+      split_owner <= split_hi_owner;
+      split_dw    <= split_hi_dw;
+      split_fault <= split_hi_fault;
+      split_cause <= split_hi_cause;
+      split_io    <= split_hi_io;
+    end
+  end
+
+  // the upper half is known only for the store now asking
+  assign split_hi_done = split_valid && (split_owner == retry.sq);
+  assign split_hi_faulted = split_fault;
+  assign split_hi_fault_cause = split_cause;
+  assign split_hi_is_io = split_io;
 
   // landing
   logic [SQ_DEPTH-1:0] lands;
@@ -416,7 +444,7 @@ module dgf_lsu_sq
     lands = '0;
     if (store_done) begin
       if (is_split[store_done_id]) begin
-        lands[store_done_id] = half_landed[store_done_id];
+        lands[store_done_id] = split_one_landed && split_valid && (split_owner == store_done_id);
       end else begin
         lands[store_done_id] = 1'b1;
         if (merged_next[store_done_id]) lands[sq_idx_t'(store_done_id+1'b1)] = 1'b1;
@@ -445,12 +473,14 @@ module dgf_lsu_sq
       logic at_head;
       at_head = head_valid && (head == rob[e]);
       case (sta_wait[e])
-        STA_TLB: retry_ready[e] = !walk_pending;
+        STA_TLB:   retry_ready[e] = !walk_pending;
         STA_ORDER: retry_ready[e] = order_free[e];
         STA_DIRTY: retry_ready[e] = at_head;
-        STA_SPLIT: retry_ready[e] = !walk_pending;
-        STA_SPLIT_HEAD: retry_ready[e] = at_head && !walk_pending;
-        default: retry_ready[e] = 1'b0;
+        STA_SPLIT: begin
+          retry_ready[e] = at_head && !walk_pending && (head_id.idx == sq_idx_t'(e)) &&
+              (!split_valid || (split_owner == sq_idx_t'(e)));
+        end
+        default:   retry_ready[e] = 1'b0;
       endcase
       retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e] && !stale[e];
     end
@@ -466,16 +496,11 @@ module dgf_lsu_sq
   always_comb begin
     retry.valid = |retry_pick;
     retry.sq    = retry_index;
-    retry.head = 1'b0;
     case (sta_wait[retry_index])
-      STA_DIRTY: begin
-        retry.pass = SPASS_DIRTY;
-        retry.head = 1'b1;
-      end
-      STA_SPLIT: retry.pass = hi_done[retry_index] ? SPASS_SPLIT_LO : SPASS_SPLIT_HI;
-      STA_SPLIT_HEAD: begin
-        retry.pass = hi_done[retry_index] ? SPASS_SPLIT_LO : SPASS_SPLIT_HI;
-        retry.head = 1'b1;
+      STA_DIRTY: retry.pass = SPASS_DIRTY;
+      STA_SPLIT: begin
+        retry.pass = (split_valid && (split_owner == retry_index)) ? SPASS_SPLIT_LO :
+            SPASS_SPLIT_HI;
       end
       default:   retry.pass = SPASS_RETRY;
     endcase
@@ -537,8 +562,6 @@ module dgf_lsu_sq
         atomic_busy[e]  <= 1'b0;
         pred_valid[e]   <= 1'b0;
         order_free[e]   <= 1'b0;
-        hi_done[e]      <= 1'b0;
-        half_landed[e]  <= 1'b0;
       end else if (killed[e] || freed[e]) begin
         valid[e] <= 1'b0;
       end else begin
@@ -558,8 +581,8 @@ module dgf_lsu_sq
             is_atomic[e]    <= sta.atomic;
             if (data_valid[e] || std_here) fixup[e] <= 1'b1;
           end
-          sta_wait[e] <= sta.wait_kind;
           if (sta.pass != SPASS_SPLIT_HI) begin
+            sta_wait[e] <= sta.wait_kind;
             if (sta.done) begin
               addr_valid[e] <= 1'b1;
               is_io[e]      <= sta.io;
@@ -585,8 +608,6 @@ module dgf_lsu_sq
         // drain
         if (candidate_merge && (stage.first == sq_idx_t'(e))) merged_next[e] <= 1'b1;
         if (lands[e]) landed[e] <= 1'b1;
-        if (store_done && (store_done_id == sq_idx_t'(e)) && is_split[e]) half_landed[e] <= 1'b1;
-        if (split_hi_write && (split_hi_owner == sq_idx_t'(e))) hi_done[e] <= 1'b1;
 
         // atomics
         if (atomic_take && (head_id.idx == sq_idx_t'(e))) atomic_busy[e] <= 1'b1;
@@ -618,12 +639,6 @@ module dgf_lsu_sq
         end
       end else if (std_valid && (std_sq == sq_idx_t'(e))) begin
         rob[e] <= std_rob;
-      end
-      if (split_hi_write && (split_hi_owner == sq_idx_t'(e))) begin
-        hi_dw[e]    <= split_hi_dw;
-        hi_fault[e] <= split_hi_fault;
-        hi_page[e]  <= (split_hi_cause == EXC_STORE_PAGE);
-        hi_io[e]    <= split_hi_io;
       end
       if (std_valid && (std_sq == sq_idx_t'(e))) begin
         data[e] <= std_lanes_data;
@@ -690,7 +705,8 @@ module dgf_lsu_sq
       if (addr[e][PADDR_W-1:3] == search_dw) begin
         lanes = access_lanes(addr[e][2:0], size[e], 1'b0);
       end
-      if (is_split[e] && (hi_dw[e] == search_dw)) begin
+      if (split_valid && (split_owner == sq_idx_t'(e)) && is_split[e] &&
+          (split_dw == search_dw)) begin
         lanes = lanes | access_lanes(addr[e][2:0], size[e], 1'b1);
       end
       search_match[e] = (valid[e] && addr_valid[e] && !landed[e] && older[e]) ?
