@@ -21,6 +21,12 @@ module dgf_lsu_lq
     // writes from the load pipe
     input lq_fill_t         fill,
     input lq_update_t [1:0] update,
+    input logic             held_set,
+    input logic             held_data,
+
+    // committed loads that were held
+    output logic [2:0] commit_held_set,
+    output logic [2:0] commit_held_data,
 
     // named stores from the store-set predictor
     input  set_name_t [QUEUE_WRITES-1:0] set_write,
@@ -79,6 +85,8 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0]             mark;
   logic       [LQ_DEPTH-1:0]             has_addr;
   logic       [LQ_DEPTH-1:0]             named;
+  logic       [LQ_DEPTH-1:0]             set_held;
+  logic       [LQ_DEPTH-1:0]             data_held;
 
   // entry contents
   logic       [ VADDR_W-1:0]             vaddr         [LQ_DEPTH];
@@ -91,6 +99,7 @@ module dgf_lsu_lq
   rob_id_t                               rob           [LQ_DEPTH];
   sq_id_t                                sq            [LQ_DEPTH];
   sq_id_t                                named_store   [LQ_DEPTH];
+  logic       [         7:0]             pc_hash       [LQ_DEPTH];
 
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
@@ -165,6 +174,15 @@ module dgf_lsu_lq
     end
   end
 
+  always_comb begin
+    commit_held_set  = '0;
+    commit_held_data = '0;
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      commit_held_set  = commit_held_set + 3'(released[e] && set_held[e]);
+      commit_held_data = commit_held_data + 3'(released[e] && data_held[e]);
+    end
+  end
+
   // wake conditions
   logic [LQ_DEPTH-1:0] wakes;
   logic at_head;
@@ -226,6 +244,7 @@ module dgf_lsu_lq
     replay.pdst_fp       = pdst_fp[r];
     replay.rob           = rob[r];
     replay.sq            = sq[r];
+    replay.pc_hash       = pc_hash[r];
     if (bus_error[r]) replay.pass = PASS_FAULT;
     else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
     else if (split[r]) replay.pass = phase[r] ? PASS_SPLIT_HI : PASS_SPLIT_LO;
@@ -321,6 +340,8 @@ module dgf_lsu_lq
         mark[e]      <= 1'b0;
         has_addr[e]  <= 1'b0;
         named[e]     <= 1'b0;
+        set_held[e]  <= 1'b0;
+        data_held[e] <= 1'b0;
       end else if (killed[e] || released[e]) begin
         valid[e] <= 1'b0;
       end else begin
@@ -330,6 +351,8 @@ module dgf_lsu_lq
         end
         if (fill.valid && (fill.lq == lq_idx_t'(e))) has_addr[e] <= 1'b1;
         if (hit[e]) mark[e] <= 1'b1;
+        if (held_set && (update[0].lq == lq_idx_t'(e))) set_held[e] <= 1'b1;
+        if (held_data && (update[0].lq == lq_idx_t'(e))) data_held[e] <= 1'b1;
 
         if (updated[e]) begin
           state[e]     <= written[e].state;
@@ -377,6 +400,7 @@ module dgf_lsu_lq
         pdst_fp[e]       <= fill.pdst_fp;
         rob[e]           <= fill.rob;
         sq[e]            <= fill.sq;
+        pc_hash[e]       <= fill.pc_hash;
       end
     end
   end

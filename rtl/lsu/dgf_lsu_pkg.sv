@@ -19,6 +19,7 @@ package dgf_lsu_pkg;
     logic [SQ_IDX_W-1:0] self;
     logic                named;
     sq_id_t              sq;
+    logic [SSID_W-1:0]   set;
   } set_name_t;
 
   // what a trip down the load pipe does
@@ -94,6 +95,7 @@ package dgf_lsu_pkg;
     logic                pdst_fp;
     rob_id_t             rob;
     sq_id_t              sq;
+    logic [7:0]          pc_hash;
   } lq_fill_t;
 
   // a load queue entry as the pipe needs it on a replay
@@ -110,6 +112,7 @@ package dgf_lsu_pkg;
     logic               pdst_fp;
     rob_id_t            rob;
     sq_id_t             sq;
+    logic [7:0]         pc_hash;
     logic               woken;
   } lq_replay_t;
 
