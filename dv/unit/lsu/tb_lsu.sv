@@ -78,38 +78,39 @@ module tb_lsu;
   always #5 clk = !clk;
 
   // program
-  op_kind_e          op_kind               [   MaxOps];
-  logic       [63:0] op_addr               [   MaxOps];
-  int                op_size               [   MaxOps];
-  bit                op_unsigned           [   MaxOps];
-  bit                op_fp                 [   MaxOps];
-  logic       [63:0] op_data               [   MaxOps];
-  amo_op_e           op_amo                [   MaxOps];
-  int                op_ld_delay           [   MaxOps];
-  int                op_sta_delay          [   MaxOps];
-  int                op_std_delay          [   MaxOps];
-  bit                op_expect_fault       [   MaxOps];
-  bit                op_fault_page         [   MaxOps];
-  logic       [47:0] op_pc                 [   MaxOps];
-  int                op_forwarders         [   MaxOps];
+  op_kind_e          op_kind                [   MaxOps];
+  logic       [63:0] op_addr                [   MaxOps];
+  int                op_size                [   MaxOps];
+  bit                op_unsigned            [   MaxOps];
+  bit                op_fp                  [   MaxOps];
+  logic       [63:0] op_data                [   MaxOps];
+  amo_op_e           op_amo                 [   MaxOps];
+  int                op_ld_delay            [   MaxOps];
+  int                op_sta_delay           [   MaxOps];
+  int                op_std_delay           [   MaxOps];
+  bit                op_expect_fault        [   MaxOps];
+  bit                op_fault_page          [   MaxOps];
+  logic       [47:0] op_pc                  [   MaxOps];
+  int                op_forwarders          [   MaxOps];
+  int                op_split_forwarders    [   MaxOps];
 
-  bit                op_dispatched         [   MaxOps];
-  int                op_cycle              [   MaxOps];
-  rob_id_t           op_rob                [   MaxOps];
-  lq_id_t            op_lq                 [   MaxOps];
-  sq_id_t            op_sq                 [   MaxOps];
-  bit                op_issued_ld          [   MaxOps];
-  bit                op_issued_sta         [   MaxOps];
-  bit                op_issued_std         [   MaxOps];
-  bit                op_done_main          [   MaxOps];
-  bit                op_done_sta           [   MaxOps];
-  bit                op_done_std           [   MaxOps];
-  bit                op_exc                [   MaxOps];
-  exc_cause_e        op_cause              [   MaxOps];
-  logic       [63:0] op_tval               [   MaxOps];
-  bit                op_replay             [   MaxOps];
-  bit                op_has_result         [   MaxOps];
-  logic       [63:0] op_result             [   MaxOps];
+  bit                op_dispatched          [   MaxOps];
+  int                op_cycle               [   MaxOps];
+  rob_id_t           op_rob                 [   MaxOps];
+  lq_id_t            op_lq                  [   MaxOps];
+  sq_id_t            op_sq                  [   MaxOps];
+  bit                op_issued_ld           [   MaxOps];
+  bit                op_issued_sta          [   MaxOps];
+  bit                op_issued_std          [   MaxOps];
+  bit                op_done_main           [   MaxOps];
+  bit                op_done_sta            [   MaxOps];
+  bit                op_done_std            [   MaxOps];
+  bit                op_exc                 [   MaxOps];
+  exc_cause_e        op_cause               [   MaxOps];
+  logic       [63:0] op_tval                [   MaxOps];
+  bit                op_replay              [   MaxOps];
+  bit                op_has_result          [   MaxOps];
+  logic       [63:0] op_result              [   MaxOps];
 
   bit                reservation_ref_valid;
   logic       [63:0] reservation_ref_line;
@@ -151,12 +152,18 @@ module tb_lsu;
   int                n_data_wait_events;
   int                n_order_flushes;
   int                n_two_store_forwards;
+  int                n_split_loads_checked;
+  int                n_split_stores_checked;
+  int                n_forwards_into_split;
+  int                n_forwards_from_split;
+  int                n_split_done;
+  int                n_split_before_head;
 
   // reference memory in program order, and the memory behind the cache model
-  logic       [ 7:0] ref_main              [MainBytes];
-  logic       [ 7:0] ref_io                [  IoBytes];
-  logic       [ 7:0] mem_main              [MainBytes];
-  logic       [ 7:0] mem_io                [  IoBytes];
+  logic       [ 7:0] ref_main               [MainBytes];
+  logic       [ 7:0] ref_io                 [  IoBytes];
+  logic       [ 7:0] mem_main               [MainBytes];
+  logic       [ 7:0] mem_io                 [  IoBytes];
 
   function automatic bit in_main(logic [63:0] a);
     return a >= 64'(MainBase) && a < 64'(MainBase) + 64'(MainBytes);
@@ -229,14 +236,21 @@ module tb_lsu;
     return store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
   endfunction
 
+  logic [VPN_W-1:0] fault_vpn;
+
   // a split access names the first byte of the faulting page when only its upper part faults
   function automatic logic [63:0] fault_tval(int i);
     logic [63:0] last;
     last = op_addr[i] + 64'(op_size[i] - 1);
-    if (op_fault_page[i] && op_addr[i] < 64'h8000_1000 && last >= 64'h8000_1000) begin
-      return 64'h8000_1000;
+    if (op_fault_page[i] && last[63:12] != op_addr[i][63:12] &&
+        op_addr[i][63:12] != 52'(fault_vpn)) begin
+      return {last[63:12], 12'h000};
     end
     return op_addr[i];
+  endfunction
+
+  function automatic bit crosses_dword(int i);
+    return (op_addr[i] >> 3) != ((op_addr[i] + 64'(op_size[i] - 1)) >> 3);
   endfunction
 
   function automatic bit is_store_kind(op_kind_e k);
@@ -560,6 +574,10 @@ module tb_lsu;
       op_replay[i] = 1'b1;
       return;
     end
+    if (crosses_dword(i) && !exc.valid && part != UOP_STD) begin
+      n_split_done++;
+      if (i != head_op) n_split_before_head++;
+    end
     if (exc.valid) begin
       op_exc[i]   = 1'b1;
       op_cause[i] = exc.cause;
@@ -583,6 +601,7 @@ module tb_lsu;
     op_has_result[i] = 1'b1;
     op_result[i] = value;
     op_forwarders[i] = forwarders(i);
+    op_split_forwarders[i] = split_forwarders(i);
   endtask
 
   // Older stores not yet committed that give a load its bytes. Their bytes cannot
@@ -608,6 +627,24 @@ module tb_lsu;
       end
     end
     return count;
+  endfunction
+
+  // stores among those forwarders that cross a doubleword
+  function automatic int split_forwarders(int i);
+    bit counted[int];
+    if (op_kind[i] != OP_LOAD) return 0;
+    for (int b = 0; b < op_size[i]; b++) begin
+      int source;
+      source = -1;
+      for (int j = head_op; j < i; j++) begin
+        if (op_kind[j] == OP_STORE && !op_expect_fault[j] && op_addr[i] + 64'(b) >= op_addr[j] &&
+            op_addr[i] + 64'(b) < op_addr[j] + 64'(op_size[j])) begin
+          source = j;
+        end
+      end
+      if (source >= 0 && crosses_dword(source)) counted[source] = 1'b1;
+    end
+    return counted.num();
   endfunction
 
   function automatic bit complete(int i);
@@ -648,6 +685,11 @@ module tb_lsu;
         n_loads_checked++;
         if (op_has_result[i] && op_result[i] === expected && op_forwarders[i] >= 2) begin
           n_two_store_forwards++;
+        end
+        if (op_has_result[i] && op_result[i] === expected) begin
+          if (crosses_dword(i)) n_split_loads_checked++;
+          if (crosses_dword(i) && op_forwarders[i] > 0) n_forwards_into_split++;
+          if (op_split_forwarders[i] > 0) n_forwards_from_split++;
         end
         if (op_kind[i] == OP_LR) begin
           reservation_ref_valid = 1'b1;
@@ -699,6 +741,7 @@ module tb_lsu;
                   ));
           end
           ref_write(op_addr[i], bytes, value);
+          if (crosses_dword(i)) n_split_stores_checked++;
         end
         n_stores_checked++;
       end
@@ -876,7 +919,7 @@ module tb_lsu;
           dtlb.resp_vpn = tlb_vpn_q;
           dtlb.resp_access = tlb_access_q;
           dtlb.resp_entry = e;
-          dtlb.resp_page_fault = translated && (tlb_vpn_q == FaultVpn);
+          dtlb.resp_page_fault = translated && (tlb_vpn_q == fault_vpn);
           dtlb.resp_access_fault = 0;
         end
       end
@@ -1186,6 +1229,7 @@ module tb_lsu;
     op_has_result[i] = 0;
     op_pc[i] = 48'h0000_8000_0000 + 48'(4 * i);
     op_forwarders[i] = 0;
+    op_split_forwarders[i] = 0;
   endtask
 
   task automatic random_op(int i);
@@ -1450,6 +1494,145 @@ module tb_lsu;
     default_knobs();
   endtask
 
+  function automatic logic [63:0] split_boundary(int kind);
+    case (kind)
+      0: return 64'(MainBase) + 64'(8 * rand_range(1, MainBytes / 8 - 2));
+      1: return chance(50) ? 64'h8000_0fc0 : 64'h8000_1040;
+      default: return 64'h8000_1000;
+    endcase
+  endfunction
+
+  // mostly accesses across the boundary, with aligned ones around it to forward from and into
+  task automatic split_op(int i, logic [63:0] boundary);
+    int size;
+    logic [63:0] a;
+    size = 1 << ($urandom % 4);
+    if (size > 1 && chance(70)) a = boundary - 64'(rand_range(1, size - 1));
+    else a = (boundary - 64'd8 + 64'(rand_range(0, 8))) & ~64'(size - 1);
+    if (chance(50)) begin
+      set_op(i, OP_LOAD, a, size, 0, rand_range(4, 12), 0, 0);
+      op_unsigned[i] = $urandom % 2;
+    end else begin
+      set_op(i, OP_STORE, a, size, {$urandom, $urandom}, 0, chance(30) ? rand_range(16, 30
+             ) : rand_range(4, 8), rand_range(4, 16));
+    end
+    if (size >= 4 && chance(15)) op_fp[i] = 1;
+  endtask
+
+  task automatic split_stream(string name, int segments);
+    for (int segment = 0; segment < segments; segment++) begin
+      logic [63:0] boundary;
+      boundary = split_boundary(segment % 3);
+      for (int k = 0; k < 12; k++) split_op(segment * 12 + k, boundary);
+    end
+    program_len = segments * 12;
+    if (translated) begin
+      for (int i = 0; i < program_len; i++) begin
+        logic [63:0] last;
+        last = op_addr[i] + 64'(op_size[i] - 1);
+        if (op_addr[i][63:12] == 52'(fault_vpn) || last[63:12] == 52'(fault_vpn)) begin
+          op_expect_fault[i] = 1;
+          op_fault_page[i]   = 1;
+        end
+      end
+    end
+    run_program(name, 3000);
+  endtask
+
+  // Misaligned loads and stores of every size and offset across doublewords, lines and the
+  // page, bare and then translated with either page faulting. Then a split store with a late
+  // address and a younger load of each half's bytes, at every offset and crossing.
+  task automatic case_misaligned();
+    int violations;
+    kill_pct  = 1;
+    flush_pct = 1;
+    split_stream("misaligned", 100);
+    translated = 1;
+    csr.ls_priv = PRIV_S;
+    csr.satp_mode = 4'd8;
+    split_stream("misaligned, upper page faults", 50);
+    fault_vpn = VPN_W'(40'h00_8000_0000 >> 12);
+    split_stream("misaligned, lower page faults", 50);
+    fault_vpn = FaultVpn;
+    translated = 0;
+    csr.ls_priv = PRIV_M;
+    csr.satp_mode = 4'd0;
+    default_knobs();
+
+    for (int kind = 0; kind < 3; kind++) begin
+      logic [63:0] boundary;
+      boundary   = (kind == 0) ? 64'h8000_0f98 : (kind == 1) ? 64'h8000_0fc0 : 64'h8000_1000;
+      violations = n_violation_events;
+      for (int k = 1; k < 8; k++) begin
+        set_op(0, OP_STORE, boundary - 64'(k), 8, {$urandom, $urandom}, 0, rand_range(16, 24), 4);
+        set_op(1, OP_LOAD, boundary, 1, 0, 4, 0, 0);
+        set_op(2, OP_LOAD, boundary - 64'd1, 1, 0, 4, 0, 0);
+        // fresh pcs every round, so no trained set holds the loads back
+        for (int i = 0; i < 3; i++)
+        op_pc[i] = 48'h0000_8040_0000 + 48'((kind * 8 + k) << 16) + 48'(4 * i);
+        program_len = 3;
+        run_program($sformatf("late split store, crossing %0d, offset %0d", kind, 8 - k), 400);
+      end
+      if (n_violation_events == violations) begin
+        error($sformatf("no split store across boundary %h marked a younger load", boundary));
+      end
+    end
+
+    $display(
+        "misaligned: split loads %0d, split stores %0d, forwards into split loads %0d, from split stores %0d, violations %0d",
+        n_split_loads_checked, n_split_stores_checked, n_forwards_into_split,
+        n_forwards_from_split, n_violation_events);
+    if (n_split_loads_checked == 0) error("no split load was checked");
+    if (n_split_stores_checked == 0) error("no split store was checked");
+  endtask
+
+  // Split loads and stores behind an older store whose data is late. They run in the pipes,
+  // so each completes while that store still holds the head, and loads 7 to 9 take bytes
+  // forwarded from the split stores 4 to 6.
+  task automatic case_split_in_pipe();
+    int expected;
+    int forwards_into;
+    int forwards_from;
+    forwards_into = n_forwards_into_split;
+    forwards_from = n_forwards_from_split;
+    nack_pct = 0;
+    kill_pct = 0;
+    flush_pct = 0;
+    for (int round = 0; round < 4; round++) begin
+      int done;
+      int early;
+      done  = n_split_done;
+      early = n_split_before_head;
+      set_op(0, OP_STORE, 64'h8000_0fe0, 8, {$urandom, $urandom}, 0, 4, 80);
+      set_op(1, OP_LOAD, 64'h8000_0f9d, 8, 0, 4, 0, 0);
+      set_op(2, OP_LOAD, 64'h8000_0fbe, 4, 0, 4, 0, 0);
+      set_op(3, OP_LOAD, 64'h8000_0fff, 2, 0, 4, 0, 0);
+      set_op(4, OP_STORE, 64'h8000_0fa5, 8, {$urandom, $urandom}, 0, 4, 4);
+      set_op(5, OP_STORE, 64'h8000_0ffd, 4, {$urandom, $urandom}, 0, 4, 4);
+      set_op(6, OP_STORE, 64'h8000_103f, 2, {$urandom, $urandom}, 0, 4, 4);
+      set_op(7, OP_LOAD, 64'h8000_0fa7, 4, 0, 14, 0, 0);
+      set_op(8, OP_LOAD, 64'h8000_0ffc, 8, 0, 14, 0, 0);
+      set_op(9, OP_LOAD, 64'h8000_103e, 4, 0, 14, 0, 0);
+      program_len = 10;
+      expected = 9;
+      run_program($sformatf("split in the pipes, round %0d", round), 600);
+      if (n_split_before_head - early < expected) begin
+        error($sformatf(
+              "%0d of %0d split accesses completed before the head (%0d completions in all)",
+              n_split_before_head - early,
+              expected,
+              n_split_done - done
+              ));
+      end
+    end
+    $display(
+        "split in the pipes: %0d split loads took forwarded bytes, %0d loads took bytes from split stores",
+        n_forwards_into_split - forwards_into, n_forwards_from_split - forwards_from);
+    if (n_forwards_into_split == forwards_into) error("no split load took forwarded bytes");
+    if (n_forwards_from_split == forwards_from) error("no load took bytes from a split store");
+    default_knobs();
+  endtask
+
   int only;
 
   initial begin
@@ -1461,6 +1644,7 @@ module tb_lsu;
     head_op = 0;
     disp = 0;
     reservation_ref_valid = 0;
+    fault_vpn = FaultVpn;
     default_knobs();
     csr.priv = PRIV_M;
     csr.ls_priv = PRIV_M;
@@ -1500,7 +1684,9 @@ module tb_lsu;
     if (only < 0 || only == 4) case_split_and_io();
     if (only == 5) case_translated();
     if (only == 6) case_ordering();
-    if (only >= 0 && only < 7) begin
+    if (only == 7) case_misaligned();
+    if (only == 8) case_split_in_pipe();
+    if (only >= 0 && only < 9) begin
       if (errors == 0) $display("PASS tb_lsu");
       else $fatal(1, "FAIL tb_lsu: %0d errors", errors);
       $finish;
