@@ -38,6 +38,9 @@ TESTS_CORE_ONLY += storeset_train
 # these also split misaligned stores or lose a reservation to an eviction
 TESTS_CORE_ONLY += lsu_set_loop lsu_set_partial lsu_set_squash lsu_set_executed \
   lsu_split_store_violation lsu_atomic_violation lsu_split_store_fault lrsc_evict
+TESTS_CORE_ONLY += lsu_split_cross
+TESTS_CORE_ONLY += lsu_split_forward
+TESTS_CORE_ONLY += lsu_split_load_tlb
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))

@@ -7,9 +7,12 @@
  * a store page fault, no byte is written on either page, and stval holds
  * the first byte of the second page when only the second half faults, or
  * the store's own address when the first half faults. A younger load of
- * the second page's bytes follows the store at once.
+ * the second page's bytes follows the store at once. Checks 6 to 13 put two
+ * divides ahead of the store, so both halves are issued in the pipe long
+ * before the store reaches the head.
  */
 #include "dgf_test.h"
+#include "lsu_order.h"
 
 #define GIGA_MAIN (((DGF_MAIN_BASE >> 12) << 10) | PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D)
 #define WINDOW    0x40000000
@@ -37,6 +40,23 @@
 2:
   \instruction
   ld a3, 0(a2)
+  ecall
+1:
+.endm
+
+/* the same behind two divides that hold the head */
+.macro S_STORE_LATE number, address, instruction
+  CHECK \number
+  li a0, \address
+  li a2, (\address + 4096) & ~4095
+  EXPECT_TRAP 1f
+  ENTER_MODE PRV_S, 2f
+2:
+  LATE t3, zero
+3:
+  \instruction
+  ld a3, 0(a2)
+  ld a4, -8(a2)
   ecall
 1:
 .endm
@@ -130,6 +150,61 @@ main:
   EXPECT_PHYSICAL page_c, 4088, 0x0304050607085a5a
   EXPECT_PHYSICAL page_a, 0, 0x5a5a5a5a5a5a0102
   EXPECT a3, 0x5a5a5a5a5a5a0102
+
+  /* halves issued in the pipe, the second half faults */
+  S_STORE_LATE 6, PAGE(1) - 3, "sd a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MEPC 3b
+  EXPECT_MTVAL PAGE(1)
+  EXPECT_PHYSICAL page_a, 4088, FILL
+  EXPECT_PHYSICAL page_b, 0, FILL
+
+  S_STORE_LATE 7, PAGE(1) - 7, "sd a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MTVAL PAGE(1)
+  EXPECT_PHYSICAL page_a, 4088, FILL
+  EXPECT_PHYSICAL page_b, 0, FILL
+
+  S_STORE_LATE 8, PAGE(1) - 1, "sw a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MTVAL PAGE(1)
+  EXPECT_PHYSICAL page_a, 4088, FILL
+  EXPECT_PHYSICAL page_b, 0, FILL
+
+  S_STORE_LATE 9, PAGE(1) - 1, "sh a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MTVAL PAGE(1)
+  EXPECT_PHYSICAL page_a, 4088, FILL
+  EXPECT_PHYSICAL page_b, 0, FILL
+
+  fmv.d.x fa1, a1
+  S_STORE_LATE 10, PAGE(1) - 4, "fsd fa1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MTVAL PAGE(1)
+  EXPECT_PHYSICAL page_a, 4088, FILL
+  EXPECT_PHYSICAL page_b, 0, FILL
+
+  /* the first half faults */
+  S_STORE_LATE 11, PAGE(2) - 3, "sw a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MEPC 3b
+  EXPECT_MTVAL PAGE(2) - 3
+  EXPECT_PHYSICAL page_b, 4088, FILL
+  EXPECT_PHYSICAL page_c, 0, FILL
+
+  S_STORE_LATE 12, PAGE(2) - 1, "sd a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_STORE_PAGE
+  EXPECT_MTVAL PAGE(2) - 1
+  EXPECT_PHYSICAL page_b, 4088, FILL
+  EXPECT_PHYSICAL page_c, 0, FILL
+
+  /* both halves writable, issued in the pipe */
+  S_STORE_LATE 13, PAGE(3) - 5, "sd a1, 0(a0)"
+  EXPECT_MCAUSE CAUSE_ECALL_S
+  EXPECT_PHYSICAL page_c, 4088, 0x0405060708085a5a
+  EXPECT_PHYSICAL page_a, 0, 0x5a5a5a5a5a010203
+  EXPECT a3, 0x5a5a5a5a5a010203
+  EXPECT a4, 0x0405060708085a5a
 
   csrw satp, zero
   sfence.vma
