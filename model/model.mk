@@ -10,13 +10,15 @@ MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB WAIT_UC_WRITES DROP_FAILED_STORE
 MURPHI_LSU_RULES := LQ_ADDR_AT_AG KEEP_LANDED_DATA DRAIN_BYPASS ATOMIC_NO_FORWARD STA_SEARCH
 MURPHI_ORDER_RULES := CLEAR_LFST_AT_STA CLEAR_LFST_ON_SQUASH RESTORE_LFST_ON_SQUASH STORE_SET_ORDER \
 	STA_SEARCH
+MURPHI_SPLIT_RULES := SPLIT_SEARCH_BOTH SPLIT_WAKE_AT_LO SPLIT_KEEP_UNTIL_HI_LANDS SPLIT_LOAD_READ_AT_LO
 
-MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass \
+MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass $(MURPHI_BUILD)/lsu_split.pass \
 	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
 
 MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail) \
-	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail)
+	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_SPLIT_RULES),$(MURPHI_BUILD)/lsu_split_no_$(rule).fail)
 
 .PHONY: model-variants
 
@@ -39,6 +41,9 @@ $(MURPHI_BUILD)/mem_msg.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/lsu_order.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD)
 	cp $< $@
 
+$(MURPHI_BUILD)/lsu_split.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	cp $< $@
+
 # copies with one design rule switched off
 $(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
@@ -52,8 +57,13 @@ $(MURPHI_BUILD)/lsu_order_no_%.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
+$(MURPHI_BUILD)/lsu_split_no_%.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
 # the ordering model runs on three threads of a shared machine
 $(MURPHI_BUILD)/lsu_order%.c: MURPHI_THREADS := --threads 3
+$(MURPHI_BUILD)/lsu_split%.c: MURPHI_THREADS := --threads 1
 
 $(MURPHI_BUILD)/%.c: $(MURPHI_BUILD)/%.m
 	rumur --quiet $(MURPHI_THREADS) --output $@ $<
