@@ -41,6 +41,7 @@ TESTS_CORE_ONLY += lsu_set_loop lsu_set_partial lsu_set_squash lsu_set_executed 
 TESTS_CORE_ONLY += lsu_split_cross
 TESTS_CORE_ONLY += lsu_split_forward
 TESTS_CORE_ONLY += lsu_split_load_tlb
+TESTS_CORE_ONLY += lsu_split_set
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))

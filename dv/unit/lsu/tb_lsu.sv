@@ -1578,6 +1578,34 @@ module tb_lsu;
       end
     end
 
+    // SPLIT_KEEP_UNTIL_HI_LANDS: loads of the upper half meet the split store's two drain
+    // writes in every cycle around them
+    store_latency_min = 2;
+    store_latency_max = 2;
+    store_ready_pct = 100;
+    nack_pct = 0;
+    for (int gap = 4; gap < 24; gap++) begin
+      set_op(0, OP_STORE, 64'h8000_0ffc, 8, {$urandom, $urandom}, 0, 4, 4);
+      set_op(1, OP_LOAD, 64'h8000_1000, 4, 0, gap, 0, 0);
+      set_op(2, OP_LOAD, 64'h8000_1002, 2, 0, gap + 1, 0, 0);
+      set_op(3, OP_LOAD, 64'h8000_0ffe, 4, 0, gap + 2, 0, 0);
+      program_len = 4;
+      run_program($sformatf("split drain, load %0d cycles on", gap), 300);
+    end
+    default_knobs();
+
+    // SPLIT_LOAD_READ_AT_LO: the address of a store to a split load's lower bytes arrives
+    // at every cycle around the load's passes
+    for (int late = 4; late < 20; late++) begin
+      set_op(0, OP_STORE, 64'h8000_0fb8, 8, {$urandom, $urandom}, 0, late, 4);
+      set_op(1, OP_LOAD, 64'h8000_0fbc, 8, 0, 4, 0, 0);
+      set_op(2, OP_STORE, 64'h8000_0ffe, 2, {$urandom, $urandom}, 0, late, 4);
+      set_op(3, OP_LOAD, 64'h8000_0ffd, 4, 0, 4, 0, 0);
+      for (int i = 0; i < 4; i++) op_pc[i] = 48'h0000_8080_0000 + 48'(late << 16) + 48'(4 * i);
+      program_len = 4;
+      run_program($sformatf("store to a split load's lower half, %0d cycles late", late), 400);
+    end
+
     $display(
         "misaligned: split loads %0d, split stores %0d, forwards into split loads %0d, from split stores %0d, violations %0d",
         n_split_loads_checked, n_split_stores_checked, n_forwards_into_split,
