@@ -158,6 +158,7 @@ module tb_lsu;
   int                n_forwards_from_split;
   int                n_split_done;
   int                n_split_before_head;
+  int                only;
 
   // reference memory in program order, and the memory behind the cache model
   logic       [ 7:0] ref_main               [MainBytes];
@@ -577,6 +578,7 @@ module tb_lsu;
     if (crosses_dword(i) && !exc.valid && part != UOP_STD) begin
       n_split_done++;
       if (i != head_op) n_split_before_head++;
+      else if (only == 8) $display("  op %0d completed at the head, cycle %0d", i, cycle);
     end
     if (exc.valid) begin
       op_exc[i]   = 1'b1;
@@ -1289,7 +1291,15 @@ module tb_lsu;
         error($sformatf(
               "%s: no commit for %0d cycles at op %0d of %0d", name, timeout, head_op, program_len
               ));
-        break;
+        $display("  head op kind %0d at %h size %0d, issued %0d%0d%0d, done %0d%0d%0d, replay %0d",
+                 op_kind[head_op], op_addr[head_op], op_size[head_op], op_issued_ld[head_op],
+                 op_issued_sta[head_op], op_issued_std[head_op], op_done_main[head_op],
+                 op_done_sta[head_op], op_done_std[head_op], op_replay[head_op]);
+        // the hung ops would otherwise spill into the next run
+        active = 0;
+        @(negedge clk);
+        reset_dut(3);
+        return;
       end
     end
     active = 0;
@@ -1660,8 +1670,6 @@ module tb_lsu;
     if (n_forwards_from_split == forwards_from) error("no load took bytes from a split store");
     default_knobs();
   endtask
-
-  int only;
 
   initial begin
     errors = 0;
