@@ -734,6 +734,29 @@ The model checks that:
 * a load never violates against an older store of the set it looked up at
   dispatch, which would mean the predictor failed on a pair it holds.
 
+Split-store model
+~~~~~~~~~~~~~~~~~
+
+``dgf_lsu_split.m`` runs a loop of three static instructions: a plain
+store to either of two doublewords (LO and HI), a split store that writes
+both, and a load that reads LO, HI or both as a split load. Two
+doublewords are the least in which a half of the split store can meet a
+younger load. As in the ordering model, each rule firing is one event in
+any order. The split store makes its HI pass and then its LO pass, the LO
+pass decides a fault and makes the address known, and a store may have to
+wait for the head before its HI pass (a D bit to set). The split load makes
+a LO pass and then a HI pass. The predictor is left free: at dispatch a
+load may name any older store whose address is unknown, and a store may
+name an older one. A split store may fault, and a faulting store traps at
+the head and is skipped. The drain writes LO and then HI. Sizes are a
+three-entry ROB and a two-entry store queue.
+
+The model checks that every committed load returns the youngest older
+store of each doubleword it reads, that a load is never marked by the
+store it waited on, and that in every state the in-flight instructions
+can finish without a new dispatch or a mispredict, so no load waits for
+ever (a load named on a faulting store is released by the trap).
+
 LSU pipeline model
 ~~~~~~~~~~~~~~~~~~
 
@@ -789,11 +812,18 @@ Results
      - 482,969
      - 27
      - no error
+   * - Split store
+     - 1 load, 1 store, 1 split store, 2 doublewords
+     - 86,646
+     - 6
+     - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included, and on three threads for the ordering model. Each of the
-ordering model's five rules, removed alone, gives an error after at most
-136,373 states (16 s).
+included, on three threads for the ordering model and on one for the
+split-store model. Each of the ordering model's five rules, removed alone,
+gives an error after at most 136,373 states (16 s). Each of the
+split-store model's four rules, removed alone, gives an error after at
+most 16,624 states (1 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -820,6 +850,11 @@ covered only by that model. It has no address dependences between
 instructions, because the progress check already refuses a wait that
 needs a later instruction to end. It does not check that a trained pair
 stops violating after a clear of the ID table, nor any interval.
+
+The split-store model has one load, so two split loads never compete for
+the split buffer, and it leaves out the DTLB and its retries, byte masks
+within a doubleword, the drain pipeline and merging, and a HI pass that
+stops and repeats the LO pass.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
@@ -885,6 +920,22 @@ Decisions made while modelling
        (``STORE_SET_ORDER``).
    * - Which load does a STA mark when several have read its bytes?
      - The oldest. The younger ones are flushed with it.
+   * - Which doublewords does the LO pass of a split store search?
+     - Both. Searching only its own, it misses a load of the upper bytes
+       that ran before the store's address was known, and the load
+       commits the old bytes (``SPLIT_SEARCH_BOTH``).
+   * - Which pass of a split store wakes its waiters?
+     - The LO pass. Woken by the HI pass, a named load searches while the
+       address is still unknown, passes the store, and is then marked by
+       the store it waited on (``SPLIT_WAKE_AT_LO``).
+   * - How long does a split store stay matched by the search?
+     - Until its upper write has landed. Released when the lower write
+       lands, a load of the upper bytes reads them from the cache before
+       the upper write, and returns the old bytes (``SPLIT_KEEP_UNTIL_HI_LANDS``).
+   * - When has a split load read its lower doubleword?
+     - From its LO pass on. Counted only once the HI pass completes, a
+       STA to the lower bytes between the two passes marks nothing, and
+       the load commits the old lower bytes (``SPLIT_LOAD_READ_AT_LO``).
 
 Clearing ``VISIBLE_UNTIL_LANDING``, which hides a store from the search
 once its drain has started, produces no error at the checked sizes. The
@@ -982,6 +1033,29 @@ model's comparison passes and the stated AXI order holds.
        store-set waits. A second loop has two stores of the set to the
        same bytes, the younger with its address first, with the same
        limits.
+   * - ``dv/tests/cases/directed/lsu_split_store_violation.S``,
+       ``tb_lsu`` (``lsu_misaligned``)
+     - ``SPLIT_SEARCH_BOTH``
+     - A split store with a late address, then loads of the bytes of
+       either half only, at every offset across a doubleword, a line and
+       a page. Each load returns the store's bytes after a flush, and
+       event 15 counts.
+   * - ``dv/tests/cases/directed/lsu_split_set.S``
+     - ``SPLIT_WAKE_AT_LO``
+     - A split store with a late address and a load of the bytes of one
+       half, in a loop of 32 rounds, once for each half: between 1 and 4
+       violations and at least 28 store-set waits.
+   * - ``tb_lsu`` (``lsu_misaligned``)
+     - ``SPLIT_KEEP_UNTIL_HI_LANDS``
+     - A split store across the page, then loads of its upper bytes
+       issued from 4 to 23 cycles after it, so one meets each cycle of
+       its two drain writes. Every load returns the stored bytes.
+   * - ``tb_lsu`` (``lsu_misaligned``)
+     - ``SPLIT_LOAD_READ_AT_LO``
+     - A split load across a line and one across the page, each behind a
+       store to its lower bytes whose address comes 4 to 19 cycles late,
+       so the address meets every cycle around the load's passes. Every
+       load returns the stored bytes.
    * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded
@@ -1015,9 +1089,34 @@ Further programs check ordering cases that no model covers:
        result, and event 15 counts at least twice.
    * - ``dv/tests/cases/directed/lsu_split_store_fault.S``
      - Misaligned stores in S-mode from a writable page into a read-only
-       one and the reverse. No byte is written on either page, the cause
-       is a store page fault, and ``stval`` holds the first byte of the
-       second page, or the store's address when the first half faults.
+       one and the reverse, at the head and, for every size, behind two
+       divides so that both halves are issued in the pipe. No byte is
+       written on either page, the cause is a store page fault, and
+       ``mtval`` holds the first byte of the second page, or the store's
+       address when the first half faults.
+   * - ``dv/tests/cases/directed/lsu_split_cross.S``
+     - Every size and offset of integer and FP loads and stores across a
+       doubleword, a line and a page, each behind two divides.
+   * - ``dv/tests/cases/directed/lsu_split_forward.S``
+     - Forwarding from a split store to loads of each doubleword, from
+       two stores into a split load, between split accesses that overlap
+       in part, and from a split store whose data is late.
+   * - ``dv/tests/cases/directed/lsu_split_load_tlb.S``
+     - Split loads in S-mode whose upper page misses the DTLB, whose upper
+       or lower page faults (``mtval`` as for stores, the destination
+       unchanged), and one on the wrong path into an invalid page, which
+       must not trap.
+   * - ``dv/tests/cases/directed/lsu_split_rate.S``
+     - Four split loads, then four split stores, behind two dependent
+       divides in a loop of 16 rounds. A round may take at most 5/4 of the
+       cycles of the same round with aligned accesses, since the split
+       halves run under the divides instead of at the head.
+   * - ``tb_lsu`` (``lsu_split_pipe``)
+     - Split loads and stores across a doubleword, a line and the page,
+       behind a store that holds the head for 80 cycles waiting for its
+       data. Each completes before that store commits, loads take bytes
+       forwarded from split stores, and a split load takes forwarded
+       bytes.
    * - ``dv/tests/cases/directed/lrsc_evict.S``
      - LR, a wait of 512 cycles (four times the 128-cycle hold), then
        loads of 16 lines of the reserved line's D-cache set. The SC fails
