@@ -225,3 +225,46 @@ below removed.
      - Stores of one set execute their STAs in program order.
      - ``dv/tests/cases/directed/lsu_set_loop.S``; ordering model
 
+
+Split stores
+------------
+
+The Murphi model of split stores (``model/dgf_lsu_split.m``), written from
+the pass order of split loads and stores in the memory chapter, found four
+cases. Each is a counterexample of the model with the rule below removed,
+and none of them was seen in the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 34 26
+
+   * - Failing case
+     - Severity
+     - Rule
+     - Covered by
+   * - A load of a split store's upper bytes runs before the store's
+       address is known. The LO pass searches only the lower doubleword,
+       so the load is not marked and commits the old bytes.
+     - high
+     - The LO pass searches the load queue in both doublewords.
+     - ``dv/tests/cases/directed/lsu_split_store_violation.S``,
+       ``tb_lsu`` (``lsu_misaligned``); split-store model
+   * - A load that names a split store is woken by the HI pass, searches
+       while the address is still unknown and passes the store. The LO
+       pass then marks it, a violation against the store it waited on.
+     - low
+     - Waiters wake at the LO pass, which makes the address known.
+     - ``dv/tests/cases/directed/lsu_split_set.S``; split-store model
+   * - A split store stops matching when its lower write lands. A load of
+       its upper bytes then reads the cache before the upper write and
+       returns the old bytes.
+     - high
+     - The entry stays matched until its upper write has landed.
+     - ``tb_lsu`` (``lsu_misaligned``); split-store model
+   * - A split load reads its lower doubleword, and the address of an
+       older store to those bytes arrives before its HI pass. The load is
+       not counted as having read them, is not marked and commits the old
+       lower bytes.
+     - high
+     - A split load has read its lower doubleword from its LO pass on.
+     - ``tb_lsu`` (``lsu_misaligned``); split-store model
