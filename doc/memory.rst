@@ -1108,7 +1108,7 @@ Further programs check ordering cases that no model covers:
        must not trap.
    * - ``dv/tests/cases/directed/lsu_split_rate.S``
      - Four split loads, then four split stores, behind two dependent
-       divides in a loop of 16 rounds. A round may take at most 5/4 of the
+       divides in a loop of 16 rounds. A round may take at most 9/8 of the
        cycles of the same round with aligned accesses, since the split
        halves run under the divides instead of at the head.
    * - ``tb_lsu`` (``lsu_split_pipe``)

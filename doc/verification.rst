@@ -197,9 +197,11 @@ Corner cases
        into a read-only or invalid one, and the other way. Each takes a
        store page fault with the instruction's pc, and no byte changes on
        either page. ``core_lsu_split_store_fault`` does the same in S-mode
-       under Sv39 and also checks ``stval``: the first byte of the second
+       under Sv39 and also checks ``mtval``: the first byte of the second
        page when only the second half faults, else the store's own address.
-       The split still runs at the ROB head, not in the pipes.
+       It repeats each store behind two divides, so both halves are issued
+       in the pipe before the store reaches the head, and a younger load of
+       the stored bytes follows it.
    * - An LR/SC reservation broken by an interrupt
      - ``core_lrsc_irq``
      - The timer interrupt sweeps across an LR/SC loop one cycle later each

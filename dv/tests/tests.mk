@@ -42,6 +42,7 @@ TESTS_CORE_ONLY += lsu_split_cross
 TESTS_CORE_ONLY += lsu_split_forward
 TESTS_CORE_ONLY += lsu_split_load_tlb
 TESTS_CORE_ONLY += lsu_split_set
+TESTS_CORE_ONLY += lsu_split_rate
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
