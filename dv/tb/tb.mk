@@ -162,17 +162,24 @@ $(MEASURE_DIR)/%.turn1.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
 	  { echo "FAIL $*.turn1: see $@"; exit 1; }
 	@grep -q '^PASS ' $@ || { echo "FAIL $*.turn1: see $@"; exit 1; }
 
-# lost cycles and events in each kernel's window; the two turns must see the same window
+# lost cycles and events in each kernel's window; the two turns must see the same window.
+# full.4w is the cycles the kernel's instructions need at four a cycle, and rest the cycles
+# that neither it nor events 9 and 8 account for. Events 25, 26 and 27 count subsets of the
+# cycles of events 9 and 8, so a larger count fails.
 define measure_breakdown
-printf '%-10s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s\n' kernel cycles \
-  fetch.9 redir.25 misp.1 disp.8 rob.26 lsq.27 set.16 data.17 repl.7 dmiss.4; \
+printf '%-10s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s\n' kernel cycles full.4w \
+  fetch.9 redir.25 misp.1 disp.8 rob.26 lsq.27 set.16 data.17 repl.7 dmiss.4 rest; \
 for k in $(MEASURE_KERNELS); do \
   awk -v k=$$k 'FNR == 1 { turn++ } \
     /^perf [0-7]:/ { n = substr($$2, 1, length($$2) - 1); v[turn, n] = $$3 } \
     END { if (v[1, 0] == "" || v[2, 5] == "") { print "FAIL " k ": missing perf lines"; exit 1 } \
           if (v[1, 0] != v[2, 0] || v[1, 1] != v[2, 1]) { print "FAIL " k ": turns differ"; exit 1 } \
-          printf "%-10s %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d\n", k, v[1, 0], v[1, 2], v[1, 3], \
-            v[1, 4], v[1, 5], v[1, 6], v[1, 7], v[2, 2], v[2, 3], v[2, 4], v[2, 5] }' \
+          full = int((v[1, 1] + 3) / 4); \
+          printf "%-10s %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d\n", k, v[1, 0], full, \
+            v[1, 2], v[1, 3], v[1, 4], v[1, 5], v[1, 6], v[1, 7], v[2, 2], v[2, 3], v[2, 4], v[2, 5], \
+            v[1, 0] - full - v[1, 2] - v[1, 5]; \
+          if (v[1, 3] > v[1, 2] || v[1, 6] > v[1, 5] || v[1, 7] > v[1, 5]) { \
+            print "FAIL " k ": event 25, 26 or 27 counts more cycles than its parent event"; exit 1 } }' \
     $(MEASURE_DIR)/$$k.log $(MEASURE_DIR)/$$k.turn1.log || exit 1; \
 done
 endef
