@@ -738,8 +738,9 @@ Split-store model
 ~~~~~~~~~~~~~~~~~
 
 ``dgf_lsu_split.m`` runs a loop of three static instructions: a plain
-store to either of two doublewords (LO and HI), a split store that writes
-both, and a load that reads LO, HI or both as a split load. Two
+store to either of two doublewords (LO and HI) and a split store that
+writes both, in either order, then a load that reads LO, HI or both as a
+split load. Two
 doublewords are the least in which a half of the split store can meet a
 younger load. As in the ordering model, each rule firing is one event in
 any order. The split store makes its HI pass and then its LO pass, the LO
@@ -814,8 +815,8 @@ Results
      - no error
    * - Split store
      - 1 load, 1 store, 1 split store, 2 doublewords
-     - 86,646
-     - 6
+     - 178,060
+     - 8
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
@@ -823,7 +824,7 @@ included, on three threads for the ordering model and on one for the
 split-store model. Each of the ordering model's five rules, removed alone,
 gives an error after at most 136,373 states (16 s). Each of the
 split-store model's four rules, removed alone, gives an error after at
-most 16,624 states (1 s).
+most 25,218 states (3 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 -- A loop of three static instructions runs again and again: a plain store
--- (S0) to either doubleword, a split store (S1) that writes both, and a
--- load that reads the lower doubleword (LO), the upper one (HI) or both as
--- a split load. Two doublewords are the least in which a half of S1 can
+-- to either doubleword and a split store that writes both, in either
+-- order, then a load that reads the lower doubleword (LO), the upper one
+-- (HI) or both as a split load. Two doublewords are the least in which a half of S1 can
 -- meet a younger load. Each rule firing is one event of any unit, in any
 -- order the design allows. The predictor is left free: at dispatch a load
 -- may name any older store whose address is unknown, and a store may name
@@ -62,6 +62,7 @@ type
   end;
 
   Core: record
+    split_pc: 0..1;
     next_pc: Pc;
     rob: array [RobIdx] of RobEntry;
     rob_count: RobCount;
@@ -77,7 +78,7 @@ var
 
 function is_split(p: Pc): boolean;
 begin
-  return p = 1;
+  return p = s.split_pc;
 end;
 
 function is_store(p: Pc): boolean;
@@ -252,17 +253,20 @@ begin
   x.rob_count := x.rob_count - 1;
 end;
 
-startstate "reset"
-begin
-  undefine s;
-  s.next_pc := 0;
-  s.rob_count := 0;
-  s.sq_head := 0;
-  s.sq_count := 0;
-  for w: Word do
-    s.mem[w] := 0;
-    s.arch[w] := 0;
-  endfor;
+ruleset order: 0..1 do
+  startstate "reset"
+  begin
+    undefine s;
+    s.split_pc := order;
+    s.next_pc := 0;
+    s.rob_count := 0;
+    s.sq_head := 0;
+    s.sq_count := 0;
+    for w: Word do
+      s.mem[w] := 0;
+      s.arch[w] := 0;
+    endfor;
+  end;
 end;
 
 -- dispatch; a store may need its D bit set at the head, and S1 may fault
