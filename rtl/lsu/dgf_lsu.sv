@@ -221,11 +221,16 @@ module dgf_lsu
   logic sta_known;
   logic [SQ_IDX_W-1:0] sta_known_sq;
   logic sta_searched;
+  logic restore_valid;
+  logic [SSID_W-1:0] restore_set;
+  sq_id_t restore_sq;
   logic search_hit;
   lq_id_t search_hit_lq;
   logic [SSIT_IDX_W-1:0] marking_store_index;
   logic set_wait_event;
   logic data_wait_event;
+  logic [2:0] commit_held_set;
+  logic [2:0] commit_held_data;
 
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++)
@@ -278,6 +283,9 @@ module dgf_lsu
       .commit_valid     (commit.valid),
       .sta_known        (sta_known),
       .sta_known_sq     (sta_known_sq),
+      .restore_valid    (restore_valid),
+      .restore_set      (restore_set),
+      .restore_sq       (restore_sq),
       .train_valid      (flush.valid && flush.replay && violation.valid),
       .train_load_pc    (flush.pc.addr[SSIT_PC_W:1]),
       .train_store_index(violation.store),
@@ -374,6 +382,10 @@ module dgf_lsu
       .flush            (flush.valid),
       .fill             (fill),
       .update           (lq_update),
+      .held_set         (set_wait_event),
+      .held_data        (data_wait_event),
+      .commit_held_set  (commit_held_set),
+      .commit_held_data (commit_held_data),
       .set_write        (load_name),
       .named_query      (named_query),
       .named_valid      (named_valid),
@@ -435,6 +447,9 @@ module dgf_lsu
       .pred_named          (pred_named),
       .pred_sq             (pred_sq),
       .addr_known          (addr_known),
+      .restore_valid       (restore_valid),
+      .restore_set         (restore_set),
+      .restore_sq          (restore_sq),
       .walk_pending        (walk_pending),
       .retry_take          (retry_take),
       .retry               (retry),
@@ -983,16 +998,26 @@ module dgf_lsu
     end
   end
 
-  // memory ordering events
+  // memory ordering events; up to four held loads commit in a cycle and leave one a cycle
+  localparam int HeldCountW = LQ_IDX_W + 1;
+
+  logic [HeldCountW-1:0] set_held_owed;
+  logic [HeldCountW-1:0] data_held_owed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       events.order_violation <= 1'b0;
       events.store_set_wait  <= 1'b0;
       events.store_data_wait <= 1'b0;
+      set_held_owed          <= '0;
+      data_held_owed         <= '0;
     end else begin
       events.order_violation <= flush.valid && flush.replay;
-      events.store_set_wait  <= set_wait_event;
-      events.store_data_wait <= data_wait_event;
+      events.store_set_wait <= (set_held_owed != '0);
+      events.store_data_wait <= (data_held_owed != '0);
+      set_held_owed <= set_held_owed + HeldCountW'(commit_held_set) - HeldCountW'(set_held_owed != '0);
+      data_held_owed <= data_held_owed + HeldCountW'(commit_held_data) -
+          HeldCountW'(data_held_owed != '0);
     end
   end
 
