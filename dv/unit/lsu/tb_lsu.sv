@@ -1051,6 +1051,9 @@ module tb_lsu;
           st = is_store_kind(op_kind[disp]);
           if (ld && loads + 1 > int'(lsq_alloc.lq_free)) break;
           if (st && stores + 1 > int'(lsq_alloc.sq_free)) break;
+          // dispatch writes at most two loads and two stores into the queues a cycle
+          if (ld && loads == QUEUE_WRITES) break;
+          if (st && stores == QUEUE_WRITES) break;
           if (rob_in_flight() >= ROB_DEPTH) break;
           lsq_alloc.ld_valid[n] = ld;
           lsq_alloc.st_valid[n] = st;
