@@ -229,10 +229,10 @@ below removed.
 Split stores
 ------------
 
-The Murphi model of split stores (``model/dgf_lsu_split.m``), written from
-the pass order of split loads and stores in the memory chapter, found four
-cases. Each is a counterexample of the model with the rule below removed,
-and none of them was seen in the RTL.
+The Murphi model of split stores (``model/dgf_lsu_split.m``) checks a
+split of misaligned accesses in the LD and ST pipes, which the RTL does
+not have yet, and found four cases. Each is a counterexample of the model
+with the rule below removed.
 
 .. list-table::
    :header-rows: 1

@@ -656,12 +656,13 @@ The model checks that:
 Split-store model
 ~~~~~~~~~~~~~~~~~
 
-``dgf_lsu_split.m`` runs a loop of three static instructions: a plain
-store to either of two doublewords (LO and HI) and a split store that
-writes both, in either order, then a load that reads LO, HI or both as a
-split load. Two
-doublewords are the least in which a half of the split store can meet a
-younger load. As in the ordering model, each rule firing is one event in
+``dgf_lsu_split.m`` checks a split of misaligned accesses in the LD and
+ST pipes, without waiting for the ROB head, which the RTL does not have
+yet (a crossing access runs at the head as stated above). It runs a loop
+of three static instructions: a plain store to either of two doublewords
+(LO and HI) and a split store that writes both, in either order, then a
+load that reads LO, HI or both as a split load. Two doublewords are the
+least in which a half of the split store can meet a younger load. As in the ordering model, each rule firing is one event in
 any order. The split store makes its HI pass and then its LO pass, the LO
 pass decides a fault and makes the address known, and a store may have to
 wait for the head before its HI pass (a D bit to set). The split load makes
@@ -1010,7 +1011,8 @@ Further programs check ordering cases that no model covers:
    * - ``dv/tests/cases/directed/lsu_split_store_fault.S``
      - Misaligned stores in S-mode from a writable page into a read-only
        one and the reverse, at the head and, for every size, behind two
-       divides so that both halves are issued in the pipe. No byte is
+       divides that it does not use, so that it issues long before it
+       reaches the head. No byte is
        written on either page, the cause is a store page fault, and
        ``mtval`` holds the first byte of the second page, or the store's
        address when the first half faults.
@@ -1030,13 +1032,15 @@ Further programs check ordering cases that no model covers:
      - Four split loads, then four split stores, behind two dependent
        divides in a loop of 16 rounds. A round may take at most 9/8 of the
        cycles of the same round with aligned accesses, since the split
-       halves run under the divides instead of at the head.
+       halves run under the divides instead of at the head. It fails while
+       crossing accesses wait for the head (983 against 792 cycles for the
+       loads).
    * - ``tb_lsu`` (``lsu_split_pipe``)
      - Split loads and stores across a doubleword, a line and the page,
        behind a store that holds the head for 80 cycles waiting for its
        data. Each completes before that store commits, loads take bytes
        forwarded from split stores, and a split load takes forwarded
-       bytes.
+       bytes. It fails while crossing accesses wait for the head.
    * - ``dv/tests/cases/directed/lrsc_evict.S``
      - LR, a wait of 512 cycles (four times the 128-cycle hold), then
        loads of 16 lines of the reserved line's D-cache set. The SC fails

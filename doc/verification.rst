@@ -199,9 +199,9 @@ Corner cases
        either page. ``core_lsu_split_store_fault`` does the same in S-mode
        under Sv39 and also checks ``mtval``: the first byte of the second
        page when only the second half faults, else the store's own address.
-       It repeats each store behind two divides, so both halves are issued
-       in the pipe before the store reaches the head, and a younger load of
-       the stored bytes follows it.
+       It repeats each store behind two divides that it does not use, so it
+       issues long before it reaches the head, and a younger load of the
+       stored bytes follows it.
    * - An LR/SC reservation broken by an interrupt
      - ``core_lrsc_irq``
      - The timer interrupt sweeps across an LR/SC loop one cycle later each

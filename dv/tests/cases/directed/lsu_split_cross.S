@@ -4,8 +4,8 @@
  *
  * Every size and every offset that crosses a doubleword, a line and a
  * page, for integer and FP stores and loads. Each store and its load-back
- * sit behind two divides that they do not use, so they reach the pipes
- * long before the head. The reference model checks every loaded value.
+ * sit behind two divides that they do not use, so they issue long before
+ * they reach the head. The reference model checks every loaded value.
  */
 #include "dgf_test.h"
 #include "lsu_order.h"

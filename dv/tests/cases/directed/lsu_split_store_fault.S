@@ -8,8 +8,8 @@
  * the first byte of the second page when only the second half faults, or
  * the store's own address when the first half faults. A younger load of
  * the second page's bytes follows the store at once. Checks 6 to 13 put two
- * divides ahead of the store, so both halves are issued in the pipe long
- * before the store reaches the head.
+ * divides ahead of the store, so it issues long before it reaches the
+ * head.
  */
 #include "dgf_test.h"
 #include "lsu_order.h"
@@ -151,7 +151,7 @@ main:
   EXPECT_PHYSICAL page_a, 0, 0x5a5a5a5a5a5a0102
   EXPECT a3, 0x5a5a5a5a5a5a0102
 
-  /* halves issued in the pipe, the second half faults */
+  /* issued behind the divides, the second half faults */
   S_STORE_LATE 6, PAGE(1) - 3, "sd a1, 0(a0)"
   EXPECT_MCAUSE CAUSE_STORE_PAGE
   EXPECT_MEPC 3b
@@ -198,7 +198,7 @@ main:
   EXPECT_PHYSICAL page_b, 4088, FILL
   EXPECT_PHYSICAL page_c, 0, FILL
 
-  /* both halves writable, issued in the pipe */
+  /* both halves writable, issued behind the divides */
   S_STORE_LATE 13, PAGE(3) - 5, "sd a1, 0(a0)"
   EXPECT_MCAUSE CAUSE_ECALL_S
   EXPECT_PHYSICAL page_c, 4088, 0x0405060708085a5a
