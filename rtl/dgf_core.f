@@ -72,6 +72,8 @@ rtl/issue/dgf_issue_regfile.sv
 rtl/issue/dgf_issue_slots.sv
 rtl/intex/dgf_intex.sv
 rtl/intex/dgf_intex_adder.sv
+rtl/intex/dgf_intex_prefix_adder.sv
+rtl/intex/dgf_intex_compare.sv
 rtl/intex/dgf_intex_alu.sv
 rtl/intex/dgf_intex_branch.sv
 rtl/intex/dgf_intex_div.sv

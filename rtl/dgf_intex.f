@@ -8,6 +8,8 @@ rtl/if/dgf_wakeup_if.sv
 rtl/if/dgf_flush_if.sv
 rtl/common/dgf_srt_digit.sv
 rtl/intex/dgf_intex_adder.sv
+rtl/intex/dgf_intex_prefix_adder.sv
+rtl/intex/dgf_intex_compare.sv
 rtl/intex/dgf_intex_alu.sv
 rtl/intex/dgf_intex_branch.sv
 rtl/intex/dgf_intex_mul.sv

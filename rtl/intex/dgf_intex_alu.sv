@@ -86,9 +86,8 @@ module dgf_intex_alu
 
   // the carry out is not needed
   /* verilator lint_off PINCONNECTEMPTY */
-  dgf_intex_adder #(
-      .WIDTH (XLEN),
-      .CHUNKS(8)
+  dgf_intex_prefix_adder #(
+      .WIDTH(XLEN)
   ) u_adder (
       .a        (adder_a),
       .b        (adder_b),
@@ -164,10 +163,15 @@ module dgf_intex_alu
 
   assign sum = adder_sum;
 
+  dgf_intex_compare u_compare (
+      .a            (a),
+      .b            (b),
+      .less_signed  (less_signed),
+      .less_unsigned(less_unsigned)
+  );
+
   always_comb begin
     xlen_t reversed;
-    less_signed = $signed(a) < $signed(b);
-    less_unsigned = a < b;
 
     // trailing zeros are leading zeros of the reversed operand, and a word
     // count stops at bit 32 on a field of ones

@@ -37,7 +37,7 @@ module dgf_intex_branch
   logic [Targets-1:0] pick;
   logic less;
 
-  // the sums use carry-select adders, because a plain sum maps to a ripple chain
+  // the sums use prefix adders, because a plain sum maps to a ripple chain
   xlen_t [Targets-1:0] addend_a;
   xlen_t [Targets-1:0] addend_b;
   xlen_t [Targets-1:0] sum;
@@ -58,9 +58,8 @@ module dgf_intex_branch
   // the carry outs are not needed
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar t = 0; t < Targets; t++) begin : g_target
-    dgf_intex_adder #(
-        .WIDTH (XLEN),
-        .CHUNKS(8)
+    dgf_intex_prefix_adder #(
+        .WIDTH(XLEN)
     ) u_target (
         .a        (addend_a[t]),
         .b        (addend_b[t]),
@@ -70,9 +69,8 @@ module dgf_intex_branch
     );
   end
 
-  dgf_intex_adder #(
-      .WIDTH (XLEN),
-      .CHUNKS(8)
+  dgf_intex_prefix_adder #(
+      .WIDTH(XLEN)
   ) u_fallthrough (
       .a        (pc),
       .b        (length),
@@ -107,16 +105,26 @@ module dgf_intex_branch
     end
   end
 
+  logic less_signed;
+  logic less_unsigned;
+
+  dgf_intex_compare u_compare (
+      .a            (a),
+      .b            (b),
+      .less_signed  (less_signed),
+      .less_unsigned(less_unsigned)
+  );
+
   // a fused compare writes only 0 or 1, so its branch tests the compare directly
   always_comb begin
-    less = (alu_op_e'(uop.f.op) == ALU_SLTU) ? (a < b) : ($signed(a) < $signed(b));
+    less = (alu_op_e'(uop.f.op) == ALU_SLTU) ? less_unsigned : less_signed;
     case (uop.f.br_cond)
       BR_EQ: taken = a == b;
       BR_NE: taken = a != b;
-      BR_LT: taken = $signed(a) < $signed(b);
-      BR_GE: taken = $signed(a) >= $signed(b);
-      BR_LTU: taken = a < b;
-      BR_GEU: taken = a >= b;
+      BR_LT: taken = less_signed;
+      BR_GE: taken = !less_signed;
+      BR_LTU: taken = less_unsigned;
+      BR_GEU: taken = !less_unsigned;
       BR_CMP_EQZ: taken = !less;
       BR_CMP_NEZ: taken = less;
       default: taken = 1'b1;
