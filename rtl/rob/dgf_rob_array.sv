@@ -191,20 +191,36 @@ module dgf_rob_array
 
   end
 
-  // pairwise tree, the held event joining last
-  rob_event_t [4:0] level_one;
-  rob_event_t [1:0] level_two;
-  rob_event_t       level_three;
+  // every pair of entrants is compared at once and the one that beats all others is taken
+  // by an and-or, because a tree of compare-and-select levels missed the clock; on equal
+  // ids the held event wins, then the ports in order, then the allocation
+  localparam int Entrants = Candidates + 1;
+
+  rob_event_t [Entrants-1:0] entrant;
+  logic [Entrants-1:0][Entrants-1:0] beats;
+  logic [Entrants-1:0] wins;
 
   always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      level_one[i] = older_event(candidate[2*i], candidate[2*i+1]);
+    entrant[0] = current;
+    for (int k = 0; k < Candidates; k++) entrant[k+1] = candidate[k];
+
+    beats = '1;
+    for (int k = 0; k < Entrants; k++) begin
+      for (int m = k + 1; m < Entrants; m++) begin
+        beats[k][m] = !rob_older(entrant[m].rob, entrant[k].rob);
+        beats[m][k] = !beats[k][m];
+      end
     end
-    level_one[4] = candidate[NumDonePorts];
-    level_two[0] = older_event(level_one[0], level_one[1]);
-    level_two[1] = older_event(level_one[2], level_one[3]);
-    level_three  = older_event(older_event(level_two[0], level_two[1]), level_one[4]);
-    oldest       = older_event(current, level_three);
+
+    for (int k = 0; k < Entrants; k++) begin
+      wins[k] = entrant[k].valid;
+      for (int m = 0; m < Entrants; m++) begin
+        if (m != k) wins[k] = wins[k] && (!entrant[m].valid || beats[k][m]);
+      end
+    end
+
+    oldest = '0;
+    for (int k = 0; k < Entrants; k++) oldest |= wins[k] ? entrant[k] : '0;
   end
 
   always_ff @(posedge clk) begin
