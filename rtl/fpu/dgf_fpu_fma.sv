@@ -30,8 +30,7 @@ module dgf_fpu_fma
   localparam int SumW = 165;
   localparam int AddendLsb = 111;
   localparam int ShiftMax = 170;
-  localparam int Chunk = 9;
-  localparam int Chunks = 6;
+  localparam int ProductW = 2 * MANT_W;
 
   fpu_kill_t kill;
 
@@ -53,13 +52,66 @@ module dgf_fpu_fma
     logic       invalid;
   } common_t;
 
-  // stage 1: unpack, specials, partial products, alignment amount
+  // stage 1: unpack, specials, product in carry-save form, alignment amount
   logic s1_valid;
   fpu_tag_t s1_tag;
   common_t s1;
-  logic [Chunks-1:0][MANT_W+Chunk-1:0] s1_partial;
+  logic [MANT_W-1:0][ProductW-1:0] s1_rows;
+  logic [ProductW-1:0] s1_product_sum;
+  logic [ProductW-1:0] s1_product_carry;
   logic [MANT_W-1:0] s1_addend;
   logic [7:0] s1_shift;
+
+  // the alignment is worked out from the biased exponents for both formats at once, and the
+  // format picks one at the end, because its decode fans out to every operand bit
+  typedef struct packed {
+    fp_exp_t shift;
+    fp_exp_t product_exp;
+    fp_exp_t addend_exp;
+    logic    product_zero;
+  } align_t;
+
+  function automatic align_t align_for(xlen_t raw_a, xlen_t raw_b, xlen_t raw_c, logic double,
+                                       logic multiply_only);
+    logic [10:0] biased_a;
+    logic [10:0] biased_b;
+    logic [10:0] biased_c;
+    logic zero_a;
+    logic zero_b;
+    fp_exp_t bias;
+    align_t r;
+    if (double) begin
+      biased_a = raw_a[62:52];
+      biased_b = raw_b[62:52];
+      biased_c = raw_c[62:52];
+      zero_a = raw_a[62:0] == '0;
+      zero_b = raw_b[62:0] == '0;
+      bias = fp_exp_t'(1023);
+    end else begin
+      biased_a = {3'd0, raw_a[30:23]};
+      biased_b = {3'd0, raw_b[30:23]};
+      biased_c = {3'd0, raw_c[30:23]};
+      zero_a = raw_a[30:0] == '0;
+      zero_b = raw_b[30:0] == '0;
+      bias = fp_exp_t'(127);
+    end
+    if (biased_a == '0) biased_a = 11'd1;
+    if (biased_b == '0) biased_b = 11'd1;
+    if (biased_c == '0 || multiply_only) biased_c = 11'd1;
+    r.shift = fp_exp_t'({3'd0, biased_a}) + fp_exp_t'({3'd0, biased_b}) -
+        fp_exp_t'({3'd0, biased_c}) + (fp_exp_t'(57) - bias);
+    r.product_exp = fp_exp_t'({3'd0, biased_a}) + fp_exp_t'({3'd0, biased_b}) +
+        (fp_exp_t'(57) - bias - bias);
+    r.addend_exp = fp_exp_t'({3'd0, biased_c}) - bias;
+    r.product_zero = zero_a || zero_b;
+    return r;
+  endfunction
+
+  align_t align_single;
+  align_t align_double;
+
+  assign align_single = align_for(in_a, in_b, in_c, 1'b0, in_op == FP_MUL);
+  assign align_double = align_for(in_a, in_b, in_c, 1'b1, in_op == FP_MUL);
 
   always_comb begin
     fp_value_t a;
@@ -67,6 +119,13 @@ module dgf_fpu_fma
     // a zero addend needs no flag of its own, its significand is zero
     /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t c;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the datapath reads a single as if it were boxed; a badly boxed one is a nan, which
+    // makes the result special, and the box test then stays off the multiplier's inputs
+    /* verilator lint_off UNUSEDSIGNAL */
+    fp_value_t a_data;
+    fp_value_t b_data;
+    fp_value_t c_data;
     /* verilator lint_on UNUSEDSIGNAL */
     logic multiply_only;
     logic negate_product;
@@ -76,14 +135,15 @@ module dgf_fpu_fma
     logic product_inf;
     logic inf_times_zero;
     logic inf_minus_inf;
-    logic product_zero;
-    fp_exp_t exp_product;
-    fp_exp_t shift;
+    align_t align;
     common_t d;
 
     a = unpack(in_a, in_fmt);
     b = unpack(in_b, in_fmt);
     c = unpack(in_c, in_fmt);
+    a_data = unpack(boxed(in_a, in_fmt), in_fmt);
+    b_data = unpack(boxed(in_b, in_fmt), in_fmt);
+    c_data = unpack(boxed(in_c, in_fmt), in_fmt);
     multiply_only = in_op == FP_MUL;
     negate_product = in_op == FP_NMSUB || in_op == FP_NMADD;
     negate_addend = in_op == FP_MSUB || in_op == FP_NMADD;
@@ -91,6 +151,7 @@ module dgf_fpu_fma
       c = '0;
       c.zero = 1'b1;
       c.exp = emin(in_fmt);
+      c_data = c;
     end
 
     d.fmt = in_fmt;
@@ -112,32 +173,39 @@ module dgf_fpu_fma
     else d.special_value = infinity(in_fmt, d.sign_addend);
 
     // alignment; a zero product or a dominant addend pins the addend at the top
-    product_zero = a.zero || b.zero;
-    exp_product = a.exp + b.exp;
-    shift = exp_product + fp_exp_t'(57) - c.exp;
-    if (product_zero || shift < 0) begin
+    align = (in_fmt == FMT_D) ? align_double : align_single;
+    if (align.product_zero || align.shift < 0) begin
       s1_shift  = '0;
-      d.exp_top = c.exp;
+      d.exp_top = align.addend_exp;
     end else begin
-      s1_shift  = (shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(shift);
-      d.exp_top = exp_product + fp_exp_t'(57);
+      s1_shift  = (align.shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(align.shift);
+      d.exp_top = align.product_exp;
     end
     s1 = d;
 
-    s1_addend = c.mant;
-    for (int k = 0; k < Chunks; k++) begin
-      logic [Chunk-1:0] slice;
-      slice = (k == Chunks - 1) ? Chunk'(b.mant[MANT_W-1:(Chunks-1)*Chunk]) : b.mant[k*Chunk+:Chunk];
-      s1_partial[k] = (MANT_W + Chunk)'(a.mant) * (MANT_W + Chunk)'(slice);
+    s1_addend = c_data.mant;
+    for (int j = 0; j < MANT_W; j++) begin
+      s1_rows[j] = b_data.mant[j] ? (ProductW'(a_data.mant) << j) : '0;
     end
     s1_valid = in_valid && !tag_killed(in_tag, kill);
   end
+
+  // the product stays in carry-save form until stage 2
+  dgf_fpu_csa_tree #(
+      .WIDTH (ProductW),
+      .INPUTS(MANT_W)
+  ) u_product (
+      .terms(s1_rows),
+      .sum  (s1_product_sum),
+      .carry(s1_product_carry)
+  );
 
   // stage 2: product sum and addend alignment
   logic s2_valid_q;
   fpu_tag_t s2_tag_q;
   common_t s2_q;
-  logic [Chunks-1:0][MANT_W+Chunk-1:0] s2_partial_q;
+  logic [ProductW-1:0] s2_product_sum_q;
+  logic [ProductW-1:0] s2_product_carry_q;
   logic [MANT_W-1:0] s2_addend_q;
   logic [7:0] s2_shift_q;
 
@@ -149,10 +217,7 @@ module dgf_fpu_fma
 
   always_comb begin
     logic [SumW-2+ShiftMax:0] wide;
-    s2_product = '0;
-    for (int k = 0; k < Chunks; k++) begin
-      s2_product = s2_product + ((2 * MANT_W)'(s2_partial_q[k]) << (k * Chunk));
-    end
+    s2_product = s2_product_sum_q + s2_product_carry_q;
     wide = {s2_addend_q, (AddendLsb + ShiftMax)'(0)} >> s2_shift_q;
     s2_aligned = wide[SumW-2+ShiftMax:ShiftMax];
     s2_sticky = |wide[ShiftMax-1:0];
@@ -262,30 +327,31 @@ module dgf_fpu_fma
 
   // data
   always_ff @(posedge clk) begin
-    s2_tag_q     <= s1_tag;
-    s2_q         <= s1;
-    s2_partial_q <= s1_partial;
-    s2_addend_q  <= s1_addend;
-    s2_shift_q   <= s1_shift;
+    s2_tag_q           <= s1_tag;
+    s2_q               <= s1;
+    s2_product_sum_q   <= s1_product_sum;
+    s2_product_carry_q <= s1_product_carry;
+    s2_addend_q        <= s1_addend;
+    s2_shift_q         <= s1_shift;
 
-    s3_tag_q     <= tag_cleared(s2_tag_q, kill);
-    s3_q         <= s2_q;
-    s3_product_q <= s2_product;
-    s3_aligned_q <= s2_aligned;
-    s3_sticky_q  <= s2_sticky;
+    s3_tag_q           <= tag_cleared(s2_tag_q, kill);
+    s3_q               <= s2_q;
+    s3_product_q       <= s2_product;
+    s3_aligned_q       <= s2_aligned;
+    s3_sticky_q        <= s2_sticky;
 
-    s4_tag_q     <= tag_cleared(s3_tag_q, kill);
-    s4_q         <= s3_q;
-    s4_sum_q     <= s3_sum;
-    s4_sign_q    <= s3_sign;
-    s4_sticky_q  <= s3_sticky_q;
+    s4_tag_q           <= tag_cleared(s3_tag_q, kill);
+    s4_q               <= s3_q;
+    s4_sum_q           <= s3_sum;
+    s4_sign_q          <= s3_sign;
+    s4_sticky_q        <= s3_sticky_q;
 
-    s5_tag_q     <= tag_cleared(s4_tag_q, kill);
-    s5_q         <= s4_round;
+    s5_tag_q           <= tag_cleared(s4_tag_q, kill);
+    s5_q               <= s4_round;
 
-    out_tag      <= tag_cleared(s5_tag_q, kill);
-    out_data     <= s5_result;
-    out_flags    <= s5_flags;
+    out_tag            <= tag_cleared(s5_tag_q, kill);
+    out_data           <= s5_result;
+    out_flags          <= s5_flags;
   end
 
 endmodule

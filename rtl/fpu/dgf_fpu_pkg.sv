@@ -77,6 +77,11 @@ package dgf_fpu_pkg;
     return (&raw[63:32]) ? raw[31:0] : 32'h7fc0_0000;
   endfunction
 
+  // a single with its upper half forced to ones
+  function automatic xlen_t boxed(xlen_t raw, fp_fmt_e fmt);
+    return (fmt == FMT_D) ? raw : {32'hffff_ffff, raw[31:0]};
+  endfunction
+
   function automatic fp_value_t unpack(xlen_t raw, fp_fmt_e fmt);
     fp_value_t v;
     logic [10:0] biased;
