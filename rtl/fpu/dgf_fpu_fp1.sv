@@ -71,7 +71,34 @@ module dgf_fpu_fp1
   assign a = unpack(ex_a, source_fmt);
   assign b = unpack(ex_b, ex_fmt);
 
+  // the compares and the add read a single as if it were boxed, which keeps the box test off
+  // their paths; a badly boxed operand is a nan, and the nan tests use the true unpack
+  fp_value_t a_data;
+  fp_value_t b_data;
+
+  assign a_data = unpack(boxed(ex_a, source_fmt), source_fmt);
+  assign b_data = unpack(boxed(ex_b, ex_fmt), ex_fmt);
+
   // misc: sign injection, min and max, compares, classify, moves
+
+  // a pairwise tree of greater and equal flags, because a plain compare maps to a chain
+  function automatic logic magnitude_less(logic [62:0] x, logic [62:0] y);
+    logic [63:0] wide_x;
+    logic [63:0] wide_y;
+    logic [63:0] less_flag;
+    logic [63:0] equal_flag;
+    wide_x = {1'b0, x};
+    wide_y = {1'b0, y};
+    less_flag = ~wide_x & wide_y;
+    equal_flag = ~(wide_x ^ wide_y);
+    for (int level = 0; level < 6; level++) begin
+      for (int i = 0; i < 64 >> (level + 1); i++) begin
+        less_flag[i]  = less_flag[2*i+1] || (equal_flag[2*i+1] && less_flag[2*i]);
+        equal_flag[i] = equal_flag[2*i+1] && equal_flag[2*i];
+      end
+    end
+    return less_flag[0];
+  endfunction
 
   typedef struct packed {
     logic       int_dest;
@@ -104,16 +131,16 @@ module dgf_fpu_fp1
     end else begin
       single_a = unbox(ex_a);
       single_b = unbox(ex_b);
-      magnitude_a = {32'd0, single_a[30:0]};
-      magnitude_b = {32'd0, single_b[30:0]};
+      magnitude_a = {32'd0, ex_a[30:0]};
+      magnitude_b = {32'd0, ex_b[30:0]};
       boxed_a = {32'hffff_ffff, single_a};
       boxed_b = {32'hffff_ffff, single_b};
     end
-    both_zero = a.zero && b.zero;
-    if (a.sign != b.sign) less = a.sign;
-    else if (a.sign) less = magnitude_a > magnitude_b;
-    else less = magnitude_a < magnitude_b;
-    equal = both_zero || (a.sign == b.sign && magnitude_a == magnitude_b);
+    both_zero = a_data.zero && b_data.zero;
+    if (a_data.sign != b_data.sign) less = a_data.sign;
+    else if (a_data.sign) less = magnitude_less(magnitude_b, magnitude_a);
+    else less = magnitude_less(magnitude_a, magnitude_b);
+    equal = both_zero || (a_data.sign == b_data.sign && magnitude_a == magnitude_b);
     any_snan = a.snan || b.snan;
 
     misc = '0;
@@ -157,6 +184,15 @@ module dgf_fpu_fp1
 
   // add, stage 1: order by exponent and align the smaller operand
 
+  // a subnormal's field counts as one
+  function automatic fp_exp_t exponent_difference(logic [10:0] x, logic [10:0] y);
+    logic [10:0] x_field;
+    logic [10:0] y_field;
+    x_field = (x == '0) ? 11'd1 : x;
+    y_field = (y == '0) ? 11'd1 : y;
+    return fp_exp_t'({3'd0, x_field}) - fp_exp_t'({3'd0, y_field});
+  endfunction
+
   typedef struct packed {
     logic        sign_greater;
     logic        sign_lesser;
@@ -179,27 +215,44 @@ module dgf_fpu_fp1
     fp_value_t y;
     /* verilator lint_on UNUSEDSIGNAL */
     fp_value_t bn;
+    fp_exp_t a_minus_b;
+    fp_exp_t b_minus_a;
     fp_exp_t distance;
     logic [55:0] aligned;
-    logic [55:0] lost;
+    logic [55:0] lost_mask;
+    fp_value_t bn_data;
     bn = b;
     bn.sign = b.sign ^ (ex_op == FP_SUB);
-    if (a.exp >= bn.exp) begin
-      x = a;
-      y = bn;
+    bn_data = b_data;
+    bn_data.sign = bn.sign;
+
+    // both differences are formed at once from the biased fields of each format, and the
+    // sign of one orders the operands, so neither a compare nor the bias sits ahead of the
+    // subtract
+    if (ex_fmt == FMT_D) begin
+      a_minus_b = exponent_difference(ex_a[62:52], ex_b[62:52]);
+      b_minus_a = exponent_difference(ex_b[62:52], ex_a[62:52]);
     end else begin
-      x = bn;
-      y = a;
+      a_minus_b = exponent_difference({3'd0, ex_a[30:23]}, {3'd0, ex_b[30:23]});
+      b_minus_a = exponent_difference({3'd0, ex_b[30:23]}, {3'd0, ex_a[30:23]});
     end
-    distance = x.exp - y.exp;
+    if (!a_minus_b[EXP_W-1]) begin
+      x = a_data;
+      y = bn_data;
+      distance = a_minus_b;
+    end else begin
+      x = bn_data;
+      y = a_data;
+      distance = b_minus_a;
+    end
     if (distance > fp_exp_t'(56)) distance = fp_exp_t'(56);
     aligned = {y.mant, 3'b0} >> distance;
-    lost = {y.mant, 3'b0} << (7'd56 - 7'(distance));
+    lost_mask = ~({56{1'b1}} << distance);
     add.sign_greater = x.sign;
     add.sign_lesser = y.sign;
     add.exp_greater = x.exp;
     add.greater = {x.mant, 3'b0};
-    add.lesser = {aligned[55:1], aligned[0] || (distance != 0 && lost != '0)};
+    add.lesser = {aligned[55:1], aligned[0] || |({y.mant, 3'b0} & lost_mask)};
     add.fmt = ex_fmt;
     add.rm = ex_rm;
     add.invalid = a.snan || bn.snan || (a.infinite && bn.infinite && a.sign != bn.sign);
