@@ -76,6 +76,30 @@ module dgf_rob
     endcase
   endfunction
 
+  // a fault in the upper half of an instruction reports its pc plus two; the carries of the
+  // increment come from a prefix tree of ands, because a plain add maps to a chain
+  function automatic xlen_t plus_two(xlen_t value);
+    xlen_t ones;
+    xlen_t next;
+    ones = value;
+    ones[0] = 1'b1;
+    for (int level = 0; level < 6; level++) begin
+      next = ones;
+      for (int i = 1 << level; i < XLEN; i++) next[i] = ones[i] & ones[i-(1<<level)];
+      ones = next;
+    end
+    return value ^ {ones[XLEN-2:1], 1'b1, 1'b0};
+  endfunction
+
+  xlen_t [RENAME_WIDTH-1:0] fault_tval;
+
+  always_comb begin
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      fault_tval[j] = rob_alloc.op[j].m.fault.tval_upper ?
+          plus_two(vaddr_sext(rob_alloc.op[j].m.pc)) : vaddr_sext(rob_alloc.op[j].m.pc);
+    end
+  end
+
   always_comb begin
     alloc_event       = '0;
     alloc_event.valid = 1'b0;
@@ -108,8 +132,7 @@ module dgf_rob
         alloc_event.rob = rob_alloc.next_id[j];
         alloc_event.replay = 1'b0;
         alloc_event.cause = rob_alloc.op[j].m.fault.cause;
-        alloc_event.tval = vaddr_sext(rob_alloc.op[j].m.pc) +
-            (rob_alloc.op[j].m.fault.tval_upper ? XLEN'(2) : XLEN'(0));
+        alloc_event.tval = fault_tval[j];
       end
     end
   end
