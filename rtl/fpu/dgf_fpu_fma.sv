@@ -71,8 +71,11 @@ module dgf_fpu_fma
     logic    product_zero;
   } align_t;
 
+  // each format reads only its own fields of the operands
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic align_t align_for(xlen_t raw_a, xlen_t raw_b, xlen_t raw_c, logic double,
                                        logic multiply_only);
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [10:0] biased_a;
     logic [10:0] biased_b;
     logic [10:0] biased_c;
@@ -114,10 +117,11 @@ module dgf_fpu_fma
   assign align_double = align_for(in_a, in_b, in_c, 1'b1, in_op == FP_MUL);
 
   always_comb begin
+    // only the signs and class flags of the true unpack are read, and a zero addend needs no
+    // flag of its own
+    /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t a;
     fp_value_t b;
-    // a zero addend needs no flag of its own, its significand is zero
-    /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t c;
     /* verilator lint_on UNUSEDSIGNAL */
     // the datapath reads a single as if it were boxed; a badly boxed one is a nan, which

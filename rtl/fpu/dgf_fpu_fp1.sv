@@ -213,8 +213,9 @@ module dgf_fpu_fp1
     /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t x;
     fp_value_t y;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // the true unpack of the second operand gives only its sign and class flags here
     fp_value_t bn;
+    /* verilator lint_on UNUSEDSIGNAL */
     fp_exp_t a_minus_b;
     fp_exp_t b_minus_a;
     fp_exp_t distance;
