@@ -7,8 +7,8 @@ module dgf_fpu_csa_tree #(
     output logic [ WIDTH-1:0]            carry
 );
 
-  // rows of three full adders each level until two vectors are left; the sum of the two
-  // outputs equals the sum of the terms modulo 2 to the width
+  // each level adds the vectors in threes until two are left. The two outputs add up to
+  // the sum of the terms modulo 2 to the width.
   always_comb begin
     logic [INPUTS-1:0][WIDTH-1:0] row;
     logic [INPUTS-1:0][WIDTH-1:0] next;

@@ -124,8 +124,8 @@ module dgf_fpu_fma
     fp_value_t b;
     fp_value_t c;
     /* verilator lint_on UNUSEDSIGNAL */
-    // the datapath reads a single as if it were boxed; a badly boxed one is a nan, which
-    // makes the result special, and the box test then stays off the multiplier's inputs
+    // the datapath reads a single as if it were boxed, to keep the box test off the
+    // multiplier's inputs. A badly boxed operand is a nan, which makes the result special.
     /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t a_data;
     fp_value_t b_data;

@@ -71,8 +71,8 @@ module dgf_fpu_fp1
   assign a = unpack(ex_a, source_fmt);
   assign b = unpack(ex_b, ex_fmt);
 
-  // the compares and the add read a single as if it were boxed, which keeps the box test off
-  // their paths; a badly boxed operand is a nan, and the nan tests use the true unpack
+  // the compares and the add read a single as if it were boxed, to keep the box test off
+  // their paths. A badly boxed operand is a nan, and the nan tests use the true unpack.
   fp_value_t a_data;
   fp_value_t b_data;
 

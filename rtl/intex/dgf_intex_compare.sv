@@ -9,8 +9,8 @@ module dgf_intex_compare
 
   localparam int Levels = $clog2(XLEN);
 
-  // a < b is the borrow of a - b, taken from a binary carry tree over a + ~b + 1; the sign
-  // bit joins last, so the signed and unsigned forms share the tree below it
+  // a is below b when a + ~b + 1 has no carry out. The sign bit joins the carry tree last,
+  // so the signed and unsigned forms share the tree below it.
   logic carry_below;
 
   always_comb begin

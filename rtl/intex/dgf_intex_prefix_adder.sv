@@ -10,7 +10,7 @@ module dgf_intex_prefix_adder #(
 
   localparam int Levels = $clog2(WIDTH);
 
-  // kogge-stone carry tree; the carry in is folded into bit 0's generate
+  // kogge-stone carry tree, with the carry in folded into bit 0's generate
   always_comb begin
     logic [WIDTH-1:0] half;
     logic [WIDTH-1:0] group_generate;

@@ -76,8 +76,8 @@ module dgf_rob
     endcase
   endfunction
 
-  // a fault in the upper half of an instruction reports its pc plus two; the carries of the
-  // increment come from a prefix tree of ands, because a plain add maps to a chain
+  // a fault in the upper half of an instruction reports its pc plus two. The carries of the
+  // increment come from a prefix tree of ands, because a plain add maps to a chain.
   function automatic xlen_t plus_two(xlen_t value);
     xlen_t ones;
     xlen_t next;

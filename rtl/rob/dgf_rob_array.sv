@@ -192,8 +192,8 @@ module dgf_rob_array
   end
 
   // every pair of entrants is compared at once and the one that beats all others is taken
-  // by an and-or, because a tree of compare-and-select levels missed the clock; on equal
-  // ids the held event wins, then the ports in order, then the allocation
+  // by an and-or, because a tree of compare-and-select levels missed the clock. On equal
+  // ids the held event wins, then the ports in order, then the allocation.
   localparam int Entrants = Candidates + 1;
 
   rob_event_t [Entrants-1:0] entrant;
