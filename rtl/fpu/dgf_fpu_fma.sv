@@ -239,27 +239,39 @@ module dgf_fpu_fma
   logic s3_sign;
   logic s3_zero;
 
+  // one pair of adders serves every case. A subtraction adds the inverted product, and a
+  // borrowed result is the inverse of the sum, or of the sum plus one when the addend has
+  // bits lost below the window.
   always_comb begin
     logic [SumW-1:0] product;
     logic [SumW-1:0] addend;
-    logic [  SumW:0] difference;
+    logic [SumW-1:0] operand;
+    logic [SumW-1:0] plain;
+    logic [SumW:0] plus_one;
+    logic subtract;
     product = {57'd0, s3_product_q, 2'b00};
     addend = {1'b0, s3_aligned_q};
-    difference = {1'b0, addend} - {1'b0, product};
-    if (s3_q.sign_product == s3_q.sign_addend) begin
-      s3_sum  = addend + product;
+    subtract = s3_q.sign_product != s3_q.sign_addend;
+    operand = subtract ? ~product : product;
+    plain = addend + operand;
+    plus_one = {1'b0, addend} + {1'b0, operand} + (SumW + 1)'(1);
+    if (!subtract) begin
+      s3_sum  = plain;
       s3_sign = s3_q.sign_addend;
-    end else if (!difference[SumW]) begin
-      s3_sum  = difference[SumW-1:0];
+    end else if (plus_one[SumW]) begin
+      s3_sum  = plus_one[SumW-1:0];
       s3_sign = s3_q.sign_addend;
     end else begin
-      // addend bits lost below the window make the true difference smaller
-      s3_sum  = product - addend - SumW'(s3_sticky_q);
+      s3_sum  = s3_sticky_q ? ~plus_one[SumW-1:0] : ~plain;
       s3_sign = s3_q.sign_product;
     end
-    s3_zero = (s3_sum == '0) && !s3_sticky_q;
+    // the zero test compares the operands rather than waiting for the sum. A borrowed
+    // difference is never zero, and a sticky addend keeps any sum off zero.
+    if (!subtract) s3_zero = (product == '0) && (addend == '0);
+    else s3_zero = product == addend;
+    s3_zero = s3_zero && !s3_sticky_q;
     if (s3_zero) begin
-      s3_sign = (s3_q.sign_product == s3_q.sign_addend) ? s3_q.sign_addend : (s3_q.rm == RM_RDN);
+      s3_sign = subtract ? (s3_q.rm == RM_RDN) : s3_q.sign_addend;
     end
   end
 
@@ -273,20 +285,37 @@ module dgf_fpu_fma
   logic [SumW-1:0] s4_sum_q;
   logic s4_sign_q;
   logic s4_sticky_q;
+  fp_exp_t s4_limit_q;
 
   fp_round_t s4_round;
 
+  // leading zeros by a tree of pairs over 256 bits. A block's count equals its width when
+  // the block is all zero, so the top bit of each count flags an empty block.
+  function automatic logic [8:0] count_leading(logic [255:0] x);
+    logic [255:0][8:0] count;
+    logic [8:0] half;
+    for (int i = 0; i < 256; i++) count[i] = {8'd0, !x[255-i]};
+    for (int level = 1; level <= 8; level++) begin
+      half = 9'd1 << (level - 1);
+      for (int i = 0; i < (256 >> level); i++) begin
+        if (count[2*i] != half) count[i] = count[2*i];
+        else if (count[2*i+1] == half) count[i] = half << 1;
+        else count[i] = half | count[2*i+1];
+      end
+    end
+    return count[0];
+  endfunction
+
   always_comb begin
-    logic [7:0] leading;
-    fp_exp_t limit;
+    logic [SumW-1:0] stop;
     logic [7:0] shift;
     logic [SumW-1:0] shifted;
-    leading = 8'(SumW);
-    for (int i = 0; i < SumW; i++) begin
-      if (s4_sum_q[i]) leading = 8'(SumW - 1 - i);
-    end
-    limit = s4_q.exp_top + fp_exp_t'(1) - emin(s4_q.fmt);
-    shift = (fp_exp_t'({6'd0, leading}) > limit) ? 8'(limit) : leading;
+    // a marker bit at the smallest exponent ends the count there, so the clamp to the
+    // limit needs no compare after the count
+    stop = '0;
+    if (s4_limit_q >= 0 && s4_limit_q < fp_exp_t'(SumW)) stop[SumW-1-int'(s4_limit_q)] = 1'b1;
+    shift = 8'(count_leading({s4_sum_q | stop, 1'b1, (255 - SumW)'(0)}));
+    if (s4_limit_q < 0) shift = 8'(s4_limit_q);
     shifted = s4_sum_q << shift;
     s4_round.sign = s4_sign_q;
     s4_round.exp = s4_q.exp_top + fp_exp_t'(1) - fp_exp_t'({6'd0, shift});
@@ -349,6 +378,7 @@ module dgf_fpu_fma
     s4_sum_q           <= s3_sum;
     s4_sign_q          <= s3_sign;
     s4_sticky_q        <= s3_sticky_q;
+    s4_limit_q         <= s3_q.exp_top + fp_exp_t'(1) - emin(s3_q.fmt);
 
     s5_tag_q           <= tag_cleared(s4_tag_q, kill);
     s5_q               <= s4_round;
