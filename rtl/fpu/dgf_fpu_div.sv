@@ -127,8 +127,20 @@ module dgf_fpu_div
     return '{sum_word: x ^ y ^ z, carry_word: {majority, carry_in}};
   endfunction
 
+  // the estimate feeds every digit choice, so its carries come from a prefix tree rather than
+  // the ripple adder that a plain sum becomes
   function automatic estimate_t residual_estimate(estimate_t sum, estimate_t carry);
-    return sum + carry;
+    logic [EstimateW-1:0] group_generate;
+    logic [EstimateW-1:0] group_propagate;
+    group_generate  = sum & carry;
+    group_propagate = sum ^ carry;
+    for (int span = 1; span < EstimateW; span = span * 2) begin
+      for (int i = EstimateW - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    return estimate_t'((sum ^ carry) ^ {group_generate[EstimateW-2:0], 1'b0});
   endfunction
 
   // the divisor bits that pick a digit: a root of exactly one counts as the top interval
