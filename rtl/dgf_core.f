@@ -72,6 +72,8 @@ rtl/issue/dgf_issue_regfile.sv
 rtl/issue/dgf_issue_slots.sv
 rtl/intex/dgf_intex.sv
 rtl/intex/dgf_intex_adder.sv
+rtl/intex/dgf_intex_prefix_adder.sv
+rtl/intex/dgf_intex_compare.sv
 rtl/intex/dgf_intex_alu.sv
 rtl/intex/dgf_intex_branch.sv
 rtl/intex/dgf_intex_div.sv
@@ -81,6 +83,7 @@ rtl/fpu/dgf_fpu_div.sv
 rtl/fpu/dgf_fpu_fma.sv
 rtl/fpu/dgf_fpu_fp1.sv
 rtl/fpu/dgf_fpu_round.sv
+rtl/fpu/dgf_fpu_csa_tree.sv
 rtl/lsu/dgf_lsu.sv
 rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv

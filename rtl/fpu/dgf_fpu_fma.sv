@@ -30,8 +30,7 @@ module dgf_fpu_fma
   localparam int SumW = 165;
   localparam int AddendLsb = 111;
   localparam int ShiftMax = 170;
-  localparam int Chunk = 9;
-  localparam int Chunks = 6;
+  localparam int ProductW = 2 * MANT_W;
 
   fpu_kill_t kill;
 
@@ -53,20 +52,84 @@ module dgf_fpu_fma
     logic       invalid;
   } common_t;
 
-  // stage 1: unpack, specials, partial products, alignment amount
+  // stage 1: unpack, specials, product in carry-save form, alignment amount
   logic s1_valid;
   fpu_tag_t s1_tag;
   common_t s1;
-  logic [Chunks-1:0][MANT_W+Chunk-1:0] s1_partial;
+  logic [MANT_W-1:0][ProductW-1:0] s1_rows;
+  logic [ProductW-1:0] s1_product_sum;
+  logic [ProductW-1:0] s1_product_carry;
   logic [MANT_W-1:0] s1_addend;
   logic [7:0] s1_shift;
 
+  // the alignment is worked out from the biased exponents for both formats at once, and the
+  // format picks one at the end, because its decode fans out to every operand bit
+  typedef struct packed {
+    fp_exp_t shift;
+    fp_exp_t product_exp;
+    fp_exp_t addend_exp;
+    logic    product_zero;
+  } align_t;
+
+  // each format reads only its own fields of the operands
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic align_t align_for(xlen_t raw_a, xlen_t raw_b, xlen_t raw_c, logic double,
+                                       logic multiply_only);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [10:0] biased_a;
+    logic [10:0] biased_b;
+    logic [10:0] biased_c;
+    logic zero_a;
+    logic zero_b;
+    fp_exp_t bias;
+    align_t r;
+    if (double) begin
+      biased_a = raw_a[62:52];
+      biased_b = raw_b[62:52];
+      biased_c = raw_c[62:52];
+      zero_a = raw_a[62:0] == '0;
+      zero_b = raw_b[62:0] == '0;
+      bias = fp_exp_t'(1023);
+    end else begin
+      biased_a = {3'd0, raw_a[30:23]};
+      biased_b = {3'd0, raw_b[30:23]};
+      biased_c = {3'd0, raw_c[30:23]};
+      zero_a = raw_a[30:0] == '0;
+      zero_b = raw_b[30:0] == '0;
+      bias = fp_exp_t'(127);
+    end
+    if (biased_a == '0) biased_a = 11'd1;
+    if (biased_b == '0) biased_b = 11'd1;
+    if (biased_c == '0 || multiply_only) biased_c = 11'd1;
+    r.shift = fp_exp_t'({3'd0, biased_a}) + fp_exp_t'({3'd0, biased_b}) -
+        fp_exp_t'({3'd0, biased_c}) + (fp_exp_t'(57) - bias);
+    r.product_exp = fp_exp_t'({3'd0, biased_a}) + fp_exp_t'({3'd0, biased_b}) +
+        (fp_exp_t'(57) - bias - bias);
+    r.addend_exp = fp_exp_t'({3'd0, biased_c}) - bias;
+    r.product_zero = zero_a || zero_b;
+    return r;
+  endfunction
+
+  align_t align_single;
+  align_t align_double;
+
+  assign align_single = align_for(in_a, in_b, in_c, 1'b0, in_op == FP_MUL);
+  assign align_double = align_for(in_a, in_b, in_c, 1'b1, in_op == FP_MUL);
+
   always_comb begin
+    // only the signs and class flags of the true unpack are read, and a zero addend needs no
+    // flag of its own
+    /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t a;
     fp_value_t b;
-    // a zero addend needs no flag of its own, its significand is zero
-    /* verilator lint_off UNUSEDSIGNAL */
     fp_value_t c;
+    /* verilator lint_on UNUSEDSIGNAL */
+    // the datapath reads a single as if it were boxed, to keep the box test off the
+    // multiplier's inputs. A badly boxed operand is a nan, which makes the result special.
+    /* verilator lint_off UNUSEDSIGNAL */
+    fp_value_t a_data;
+    fp_value_t b_data;
+    fp_value_t c_data;
     /* verilator lint_on UNUSEDSIGNAL */
     logic multiply_only;
     logic negate_product;
@@ -76,14 +139,15 @@ module dgf_fpu_fma
     logic product_inf;
     logic inf_times_zero;
     logic inf_minus_inf;
-    logic product_zero;
-    fp_exp_t exp_product;
-    fp_exp_t shift;
+    align_t align;
     common_t d;
 
     a = unpack(in_a, in_fmt);
     b = unpack(in_b, in_fmt);
     c = unpack(in_c, in_fmt);
+    a_data = unpack(boxed(in_a, in_fmt), in_fmt);
+    b_data = unpack(boxed(in_b, in_fmt), in_fmt);
+    c_data = unpack(boxed(in_c, in_fmt), in_fmt);
     multiply_only = in_op == FP_MUL;
     negate_product = in_op == FP_NMSUB || in_op == FP_NMADD;
     negate_addend = in_op == FP_MSUB || in_op == FP_NMADD;
@@ -91,6 +155,7 @@ module dgf_fpu_fma
       c = '0;
       c.zero = 1'b1;
       c.exp = emin(in_fmt);
+      c_data = c;
     end
 
     d.fmt = in_fmt;
@@ -112,32 +177,39 @@ module dgf_fpu_fma
     else d.special_value = infinity(in_fmt, d.sign_addend);
 
     // alignment; a zero product or a dominant addend pins the addend at the top
-    product_zero = a.zero || b.zero;
-    exp_product = a.exp + b.exp;
-    shift = exp_product + fp_exp_t'(57) - c.exp;
-    if (product_zero || shift < 0) begin
+    align = (in_fmt == FMT_D) ? align_double : align_single;
+    if (align.product_zero || align.shift < 0) begin
       s1_shift  = '0;
-      d.exp_top = c.exp;
+      d.exp_top = align.addend_exp;
     end else begin
-      s1_shift  = (shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(shift);
-      d.exp_top = exp_product + fp_exp_t'(57);
+      s1_shift  = (align.shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(align.shift);
+      d.exp_top = align.product_exp;
     end
     s1 = d;
 
-    s1_addend = c.mant;
-    for (int k = 0; k < Chunks; k++) begin
-      logic [Chunk-1:0] slice;
-      slice = (k == Chunks - 1) ? Chunk'(b.mant[MANT_W-1:(Chunks-1)*Chunk]) : b.mant[k*Chunk+:Chunk];
-      s1_partial[k] = (MANT_W + Chunk)'(a.mant) * (MANT_W + Chunk)'(slice);
+    s1_addend = c_data.mant;
+    for (int j = 0; j < MANT_W; j++) begin
+      s1_rows[j] = b_data.mant[j] ? (ProductW'(a_data.mant) << j) : '0;
     end
     s1_valid = in_valid && !tag_killed(in_tag, kill);
   end
+
+  // the product stays in carry-save form until stage 2
+  dgf_fpu_csa_tree #(
+      .WIDTH (ProductW),
+      .INPUTS(MANT_W)
+  ) u_product (
+      .terms(s1_rows),
+      .sum  (s1_product_sum),
+      .carry(s1_product_carry)
+  );
 
   // stage 2: product sum and addend alignment
   logic s2_valid_q;
   fpu_tag_t s2_tag_q;
   common_t s2_q;
-  logic [Chunks-1:0][MANT_W+Chunk-1:0] s2_partial_q;
+  logic [ProductW-1:0] s2_product_sum_q;
+  logic [ProductW-1:0] s2_product_carry_q;
   logic [MANT_W-1:0] s2_addend_q;
   logic [7:0] s2_shift_q;
 
@@ -149,10 +221,7 @@ module dgf_fpu_fma
 
   always_comb begin
     logic [SumW-2+ShiftMax:0] wide;
-    s2_product = '0;
-    for (int k = 0; k < Chunks; k++) begin
-      s2_product = s2_product + ((2 * MANT_W)'(s2_partial_q[k]) << (k * Chunk));
-    end
+    s2_product = s2_product_sum_q + s2_product_carry_q;
     wide = {s2_addend_q, (AddendLsb + ShiftMax)'(0)} >> s2_shift_q;
     s2_aligned = wide[SumW-2+ShiftMax:ShiftMax];
     s2_sticky = |wide[ShiftMax-1:0];
@@ -170,27 +239,39 @@ module dgf_fpu_fma
   logic s3_sign;
   logic s3_zero;
 
+  // one pair of adders serves every case. A subtraction adds the inverted product, and a
+  // borrowed result is the inverse of the sum, or of the sum plus one when the addend has
+  // bits lost below the window.
   always_comb begin
     logic [SumW-1:0] product;
     logic [SumW-1:0] addend;
-    logic [  SumW:0] difference;
+    logic [SumW-1:0] operand;
+    logic [SumW-1:0] plain;
+    logic [SumW:0] plus_one;
+    logic subtract;
     product = {57'd0, s3_product_q, 2'b00};
     addend = {1'b0, s3_aligned_q};
-    difference = {1'b0, addend} - {1'b0, product};
-    if (s3_q.sign_product == s3_q.sign_addend) begin
-      s3_sum  = addend + product;
+    subtract = s3_q.sign_product != s3_q.sign_addend;
+    operand = subtract ? ~product : product;
+    plain = addend + operand;
+    plus_one = {1'b0, addend} + {1'b0, operand} + (SumW + 1)'(1);
+    if (!subtract) begin
+      s3_sum  = plain;
       s3_sign = s3_q.sign_addend;
-    end else if (!difference[SumW]) begin
-      s3_sum  = difference[SumW-1:0];
+    end else if (plus_one[SumW]) begin
+      s3_sum  = plus_one[SumW-1:0];
       s3_sign = s3_q.sign_addend;
     end else begin
-      // addend bits lost below the window make the true difference smaller
-      s3_sum  = product - addend - SumW'(s3_sticky_q);
+      s3_sum  = s3_sticky_q ? ~plus_one[SumW-1:0] : ~plain;
       s3_sign = s3_q.sign_product;
     end
-    s3_zero = (s3_sum == '0) && !s3_sticky_q;
+    // the zero test compares the operands rather than waiting for the sum. A borrowed
+    // difference is never zero, and a sticky addend keeps any sum off zero.
+    if (!subtract) s3_zero = (product == '0) && (addend == '0);
+    else s3_zero = product == addend;
+    s3_zero = s3_zero && !s3_sticky_q;
     if (s3_zero) begin
-      s3_sign = (s3_q.sign_product == s3_q.sign_addend) ? s3_q.sign_addend : (s3_q.rm == RM_RDN);
+      s3_sign = subtract ? (s3_q.rm == RM_RDN) : s3_q.sign_addend;
     end
   end
 
@@ -204,20 +285,37 @@ module dgf_fpu_fma
   logic [SumW-1:0] s4_sum_q;
   logic s4_sign_q;
   logic s4_sticky_q;
+  fp_exp_t s4_limit_q;
 
   fp_round_t s4_round;
 
+  // leading zeros by a tree of pairs over 256 bits. A block's count equals its width when
+  // the block is all zero, so the top bit of each count flags an empty block.
+  function automatic logic [8:0] count_leading(logic [255:0] x);
+    logic [255:0][8:0] count;
+    logic [8:0] half;
+    for (int i = 0; i < 256; i++) count[i] = {8'd0, !x[255-i]};
+    for (int level = 1; level <= 8; level++) begin
+      half = 9'd1 << (level - 1);
+      for (int i = 0; i < (256 >> level); i++) begin
+        if (count[2*i] != half) count[i] = count[2*i];
+        else if (count[2*i+1] == half) count[i] = half << 1;
+        else count[i] = half | count[2*i+1];
+      end
+    end
+    return count[0];
+  endfunction
+
   always_comb begin
-    logic [7:0] leading;
-    fp_exp_t limit;
+    logic [SumW-1:0] stop;
     logic [7:0] shift;
     logic [SumW-1:0] shifted;
-    leading = 8'(SumW);
-    for (int i = 0; i < SumW; i++) begin
-      if (s4_sum_q[i]) leading = 8'(SumW - 1 - i);
-    end
-    limit = s4_q.exp_top + fp_exp_t'(1) - emin(s4_q.fmt);
-    shift = (fp_exp_t'({6'd0, leading}) > limit) ? 8'(limit) : leading;
+    // a marker bit at the smallest exponent ends the count there, so the clamp to the
+    // limit needs no compare after the count
+    stop = '0;
+    if (s4_limit_q >= 0 && s4_limit_q < fp_exp_t'(SumW)) stop[SumW-1-int'(s4_limit_q)] = 1'b1;
+    shift = 8'(count_leading({s4_sum_q | stop, 1'b1, (255 - SumW)'(0)}));
+    if (s4_limit_q < 0) shift = 8'(s4_limit_q);
     shifted = s4_sum_q << shift;
     s4_round.sign = s4_sign_q;
     s4_round.exp = s4_q.exp_top + fp_exp_t'(1) - fp_exp_t'({6'd0, shift});
@@ -262,30 +360,32 @@ module dgf_fpu_fma
 
   // data
   always_ff @(posedge clk) begin
-    s2_tag_q     <= s1_tag;
-    s2_q         <= s1;
-    s2_partial_q <= s1_partial;
-    s2_addend_q  <= s1_addend;
-    s2_shift_q   <= s1_shift;
+    s2_tag_q           <= s1_tag;
+    s2_q               <= s1;
+    s2_product_sum_q   <= s1_product_sum;
+    s2_product_carry_q <= s1_product_carry;
+    s2_addend_q        <= s1_addend;
+    s2_shift_q         <= s1_shift;
 
-    s3_tag_q     <= tag_cleared(s2_tag_q, kill);
-    s3_q         <= s2_q;
-    s3_product_q <= s2_product;
-    s3_aligned_q <= s2_aligned;
-    s3_sticky_q  <= s2_sticky;
+    s3_tag_q           <= tag_cleared(s2_tag_q, kill);
+    s3_q               <= s2_q;
+    s3_product_q       <= s2_product;
+    s3_aligned_q       <= s2_aligned;
+    s3_sticky_q        <= s2_sticky;
 
-    s4_tag_q     <= tag_cleared(s3_tag_q, kill);
-    s4_q         <= s3_q;
-    s4_sum_q     <= s3_sum;
-    s4_sign_q    <= s3_sign;
-    s4_sticky_q  <= s3_sticky_q;
+    s4_tag_q           <= tag_cleared(s3_tag_q, kill);
+    s4_q               <= s3_q;
+    s4_sum_q           <= s3_sum;
+    s4_sign_q          <= s3_sign;
+    s4_sticky_q        <= s3_sticky_q;
+    s4_limit_q         <= s3_q.exp_top + fp_exp_t'(1) - emin(s3_q.fmt);
 
-    s5_tag_q     <= tag_cleared(s4_tag_q, kill);
-    s5_q         <= s4_round;
+    s5_tag_q           <= tag_cleared(s4_tag_q, kill);
+    s5_q               <= s4_round;
 
-    out_tag      <= tag_cleared(s5_tag_q, kill);
-    out_data     <= s5_result;
-    out_flags    <= s5_flags;
+    out_tag            <= tag_cleared(s5_tag_q, kill);
+    out_data           <= s5_result;
+    out_flags          <= s5_flags;
   end
 
 endmodule
