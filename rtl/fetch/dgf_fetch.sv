@@ -133,6 +133,7 @@ module dgf_fetch
   // at its first halfword, and takes the queue state of the block before it
   logic stub_next;
   logic stub_allocate;
+  logic stub_pending;
   target_t stub_target;
   hist_t stub_hist;
   logic [RAS_IDX_W-1:0] stub_ras_pointer;
@@ -335,8 +336,12 @@ module dgf_fetch
 
   // p0: pick the next block
   assign used = tail - head;
-  // one entry is kept back for a stub that follows a block whose p1 successor was not launched
-  assign space_ok = (used + ftq_pointer_t'(p1_valid)) < ftq_pointer_t'(FTQ_DEPTH - 1);
+  // one entry is kept back for a stub that follows a block whose p1 successor was not launched.
+  // a stub taking its entry in this cycle counts like a block in p1, because the block launched
+  // beside it can straddle in turn and then needs the entry kept back.
+  assign stub_pending = p2_valid && p2_hit && p2_straddle && !p1_valid;
+  assign space_ok = (used + ftq_pointer_t'(p1_valid || stub_pending)) <
+      ftq_pointer_t'(FTQ_DEPTH - 1);
   assign p0_wants = any_redirect || space_ok;
 
   always_comb begin
