@@ -126,7 +126,10 @@ the branch's target, and it takes the history and return-stack state of the
 block before it, which itself is written as not taken. The stub fills the
 bubble, so a loop closed by a straddling branch runs at the rate of any
 other taken loop. When P1 is empty the stub is made from the next block
-address alone, and one FTQ entry is kept free for this case.
+address alone, and one FTQ entry is kept free for this case. P0 counts a stub
+that takes its entry in the current cycle as it counts a block in P1, so a
+block launched beside the stub still finds an entry free if it straddles in
+turn.
 
 The global history is a 32-bit path history. Every predicted-taken exit
 shifts two bits in at the low end, computed from the byte address ``e`` of
