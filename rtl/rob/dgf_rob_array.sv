@@ -166,12 +166,6 @@ module dgf_rob_array
   end
 
   // oldest event
-  function automatic rob_event_t older_event(rob_event_t a, rob_event_t b);
-    if (!a.valid) return b;
-    if (!b.valid) return a;
-    return rob_older(b.rob, a.rob) ? b : a;
-  endfunction
-
   rob_event_t [Candidates-1:0] candidate;
   rob_event_t                  current;
   rob_event_t                  oldest;
