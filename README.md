@@ -90,7 +90,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Worst setup slack of the core at the slow corner | -1,033.4 ps with ideal wires; the synthesis tool's layout estimate misses by 526 ps | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, and cover points | lines 98.1%, branches 97.1% (every unit at 90% or more), 21 of 23 cover points | 90% and every cover point | `make coverage` |
+| Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 91.0%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
 
 `make pnr`, the equivalence check of routed netlists and the gate-level test are release steps that have not been written or run yet.
 
@@ -143,7 +143,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Setup timing at the slow corner misses the 2.5 ns clock (`make synth`): the whole core by 1,033.4 ps with ideal wires and by 526 ps by the synthesis tool's layout estimate. The worst path groups are in the timing table below; the decode groups, which end in the fetch buffer, D2 and the redirect registers, miss in the core far more than in dgf_decode alone (-15.8 ps), and the first FPU group is the square-root step of the FP divider. Units alone that miss are in the area table. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
-- The cover point of the L2 answering both caches in one cycle is reached by the L2's own testbench but never at the top level (`make coverage`), where l2_both_caches sends instruction and data misses together at memory latencies of 10 to 100 cycles without meeting it. The master holding the AXI write response is excluded from the cover points, with its reason, because the L2 holds BREADY high outside its reset walk; the memory model's stall of the response is a cover point of its own.
 - Decode checks TSR, TW and TVM at commit, not in decode.
 - `make pnr`, the equivalence check of the routed netlists and the gate-level test of the synthesized netlist are not written or run.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for, programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
