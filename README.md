@@ -139,8 +139,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
 - Misaligned loads and stores that cross a doubleword still run at the ROB head in two passes; the split in the load and store pipes is not built. Two tests of it fail and are listed in `dv/known_failures.txt`: lsu_split_pipe (split accesses must complete and forward before an older store's late data commits) and core_lsu_split_rate (four split loads behind two divides take 983 cycles in 16 rounds against 792 for aligned ones, above the limit of 9/8). The store drain merges at most two stores into one write.
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.24 read and 0.94 write bytes a cycle on AXI, since every store miss fetches its line first.
-- The core is over the cell limit: 511,679 cells and 152 macros (`make synth`, whole core) against 500,000. Units alone over their shares of the plan are in the area table below: dgf_issue (the queues and stages take about 56,000 cells against 40,000, mostly wake compares, entries written twice a cycle and operand selection), dgf_lsu (flop-based queues, the store-set tables and the DTLB), dgf_fetch (the FTQ and branch-record flop tables), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
-- Setup timing at the slow corner misses the 2.5 ns clock (`make synth`): the whole core by 1,033.4 ps with ideal wires and by 526 ps by the synthesis tool's layout estimate. The worst path groups are in the timing table below; the decode groups, which end in the fetch buffer, D2 and the redirect registers, miss in the core far more than in dgf_decode alone (-15.8 ps), and the first FPU group is the square-root step of the FP divider. Units alone that miss are in the area table. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is over the cell limit: 511,679 cells and 152 macros (`make synth`, whole core) against 500,000. Units alone over their shares of the plan are in the area table above: dgf_issue (the queues and stages take about 56,000 cells against 40,000, mostly wake compares, entries written twice a cycle and operand selection), dgf_lsu (flop-based queues, the store-set tables and the DTLB), dgf_fetch (the FTQ and branch-record flop tables), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
+- Setup timing at the slow corner misses the 2.5 ns clock (`make synth`): the whole core by 1,033.4 ps with ideal wires and by 526 ps by the synthesis tool's layout estimate. The worst path groups are in the timing table above; the decode groups, which end in the fetch buffer, D2 and the redirect registers, miss in the core far more than in dgf_decode alone (-15.8 ps), and the first FPU group is the square-root step of the FP divider. Units alone that miss are in the area table. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
