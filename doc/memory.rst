@@ -318,9 +318,15 @@ the recorded fault, ahead of any entry.
 
 A DTLB port that takes the fault (``fault_taken``) drops the record that it
 hit. Two outstanding DTLB misses that both fault therefore leave two
-records, and each access sees its own fault without walking again. The ITLB
-drops its record on every front-end redirect (``clear_fault``). Every flush
-drops all records.
+records, and each access sees its own fault without walking again.
+
+The walker checks permissions under the privilege, SUM and MXR of its start,
+and a trap, an xRET or a CSR write can change them without an
+``sfence.vma``. Each of these flushes the pipeline, so the DTLB drops every
+record, and the answer kept for the oldest access, on every pipeline flush
+from the ROB (``clear_fault``). The ITLB does the same on every front-end
+redirect. A walk that is out at ``clear_fault`` writes no record if it
+faults, and its access walks again. An ``sfence.vma`` drops all records.
 
 Lookup timing
 ~~~~~~~~~~~~~
@@ -362,7 +368,8 @@ from the I-cache replay queue.
        dropped.
    * - ``clear_fault``
      - in
-     - Drop every fault record.
+     - Drop every fault record and the kept answer. A walk out at this
+       point writes no record.
    * - ``miss_launch``, ``miss_busy``
      - out
      - A miss is launched this cycle, and a miss is outstanding.

@@ -142,7 +142,7 @@ module dgf_lsu
       .access_fault (tlb_access_fault),
       .dirty_needed (tlb_dirty_needed),
       .io           (tlb_io),
-      .clear_fault  (1'b0),
+      .clear_fault  (flush.valid),
       .fault_taken  ({store_fault_taken, load_fault_taken}),
       .miss_launch  (miss_launch),
       .miss_busy    (miss_busy),

@@ -32,7 +32,8 @@ module dgf_tlb
     output logic    [PORTS-1:0]            dirty_needed,
     output logic    [PORTS-1:0]            io,
 
-    // fault records stay until a flush, clear_fault, or a port that takes its fault
+    // fault records stay until a flush, clear_fault, or a port that takes its fault; a walk out
+    // at clear_fault leaves no record
     input  logic             clear_fault,
     input  logic [PORTS-1:0] fault_taken,
     output logic             miss_launch,
@@ -138,6 +139,7 @@ module dgf_tlb
   logic [MISSES-1:0] busy;
   logic [MISSES-1:0] sent;
   logic [MISSES-1:0] miss_oldest;
+  logic [MISSES-1:0] miss_blind;
   logic [MISSES-1:0][VPN_W-1:0] miss_vpn;
   access_e [MISSES-1:0] miss_access;
   logic [MISSES-1:0] miss_dirty;
@@ -454,7 +456,7 @@ module dgf_tlb
   assign answer_fault  = mmu.resp_page_fault || mmu.resp_access_fault;
   assign answer_oldest = miss_oldest[answer_slot];
   assign fill          = answer && !answer_fault;
-  assign fault_write   = answer && answer_fault;
+  assign fault_write   = answer && answer_fault && !miss_blind[answer_slot];
   assign fill_target   = miss_refresh[answer_slot] ? miss_refresh_index[answer_slot] : victim;
   assign answer_vpn    = miss_vpn[answer_slot];
 
@@ -496,26 +498,34 @@ module dgf_tlb
     shown_slot <= request_slot;
   end
 
+  // A walk started before a pipeline flush was checked against the privilege, SUM and MXR of
+  // that time, which the flush may have changed, so its fault is dropped and the access walks again.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       busy        <= '0;
       sent        <= '0;
       miss_oldest <= '0;
+      miss_blind  <= '0;
     end else begin
       for (int m = 0; m < MISSES; m++) begin
         if (launch && (launch_slot == MissWidth'(m))) begin
           busy[m]        <= 1'b1;
           sent[m]        <= 1'b0;
-          miss_oldest[m] <= use_oldest[launch_port];
+          miss_oldest[m] <= use_oldest[launch_port] && !clear_fault;
+          miss_blind[m]  <= clear_fault;
         end else if (answer && (answer_slot == MissWidth'(m))) begin
           busy[m]        <= 1'b0;
           sent[m]        <= 1'b0;
           miss_oldest[m] <= 1'b0;
+          miss_blind[m]  <= 1'b0;
         end else begin
           if (mmu.req_valid && mmu.req_ready && (request_slot == MissWidth'(m))) begin
             sent[m] <= 1'b1;
           end
-          if (oldest_waits[m]) begin
+          if (clear_fault) begin
+            miss_oldest[m] <= 1'b0;
+            miss_blind[m]  <= busy[m];
+          end else if (oldest_waits[m]) begin
             miss_oldest[m] <= 1'b1;
           end
         end
@@ -660,7 +670,7 @@ module dgf_tlb
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush || clear_fault) begin
       lock_valid <= 1'b0;
     end else if (answer && answer_oldest) begin
       lock_valid <= 1'b1;
