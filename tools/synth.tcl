@@ -1,5 +1,5 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR SDC LIBS DONT_USE PARAMETERS DEFINES THREADS
-lassign $argv top file_list out_dir sdc libs dont_use parameters defines threads
+# gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR SDC LIBS DONT_USE PARAMETERS DEFINES THREADS [STAGES_DIR]
+lassign $argv top file_list out_dir sdc libs dont_use parameters defines threads stages_dir
 
 # file lists hold one source or option a line; nested lists are read relative to the current folder
 proc read_file_list {path} {
@@ -54,7 +54,13 @@ read_rtl {*}$options {*}$sources
 set_reset_inputs rst_n
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# the stages guide the equivalence checker and leave the netlist as it is
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 write_netlist $out_dir/netlist.v
 report_results > $out_dir/results.txt
