@@ -6,9 +6,10 @@ NPROC := $(shell nproc)
 BUILD := build
 
 include tools/tools.mk
+include tools/gls.mk
 include syn/synth.mk
 
-.PHONY: all lint test elab synth model mutants clean FORCE
+.PHONY: all lint test elab synth equiv model mutants clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -220,6 +221,50 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 	@echo "synth $*"
 	@$(call synth_command,$*,rtl/$*.f,$(@D),$(SYNTH_PARAMS_$*)) > $@ 2>&1 || { tail -20 $@; exit 1; }
 	@grep -q '^synthesis result:' $@ || { echo "$@: no result line"; exit 1; }
+
+# equivalence of netlists with the RTL, not run in CI
+#
+# Each unit of EQ_UNITS is synthesized again with the inner stages that guide the proof, which
+# leave the netlist as make synth writes it, and the netlist is proved equal to the unit's RTL.
+# EQ_NETLIST_<unit> names another netlist of the unit, such as a routed one, to prove in its place.
+# A block that is not a unit of make synth, or a unit at other sizes, takes EQ_TOP_<name>,
+# EQ_LIST_<name> and EQ_PARAMS_<name>. Only a proof passes; a run that ends without an answer fails.
+
+EQ_DIR := $(BUILD)/equiv
+EQ_UNITS ?= $(filter-out dgf_core,$(SYNTH_UNITS))
+eq_top = $(or $(EQ_TOP_$(1)),$(1))
+eq_list = $(or $(EQ_LIST_$(1)),rtl/$(1).f)
+eq_params = $(or $(EQ_PARAMS_$(1)),$(SYNTH_PARAMS_$(1)))
+
+equiv: $(addprefix $(EQ_DIR)/,$(addsuffix /result.txt,$(EQ_UNITS)))
+	@printf '%-16s %-12s %8s  %s\n' unit netlist seconds result
+	@failed=0; for unit in $(EQ_UNITS); do \
+	  cat $(EQ_DIR)/$$unit/result.txt; \
+	  grep -q ' pass$$' $(EQ_DIR)/$$unit/result.txt || failed=$$((failed + 1)); \
+	done; \
+	echo "$$failed of $(words $(EQ_UNITS)) units failed"; [ $$failed -eq 0 ]
+
+# the checker refuses inputs in its own folder, so they lie in in/
+.NOTPARALLEL: equiv
+$(EQ_DIR)/%/result.txt: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/in
+	@echo "equiv $*"
+	@kind=$(if $(EQ_NETLIST_$*),given,synthesized); \
+	if ! $(call synth_stages_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in,$(call eq_params,$*),\
+	  $(@D)/in/stages) > $(@D)/synth.log 2>&1; then \
+	  verdict="fail: synthesis did not finish"; seconds=0; \
+	elif ! $(call equiv_ref_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in/ref.v,\
+	  $(call eq_params,$*)) > $(@D)/ref.log 2>&1; then \
+	  verdict="fail: the reference was not written"; seconds=0; \
+	else \
+	  $(if $(EQ_NETLIST_$*),cp $(EQ_NETLIST_$*) $(@D)/in/candidate.v,cp $(@D)/in/netlist.v $(@D)/in/candidate.v); \
+	  $(call equiv_job,$(@D)/job.yaml,$(call eq_top,$*),in/ref.v,in/candidate.v,in/stages); \
+	  start=$$(date +%s); \
+	  ( $(call equiv_command,$(@D)) ) > $(@D)/run.log 2>&1; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  verdict=$$($(call equiv_verdict,$$status)); \
+	fi; \
+	printf '%-16s %-12s %8s  %s\n' $* $$kind $$seconds "$$verdict" > $@
 
 # protocol models
 #
