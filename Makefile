@@ -9,7 +9,7 @@ include tools/tools.mk
 include tools/gls.mk
 include syn/synth.mk
 
-.PHONY: all lint test elab synth equiv model mutants clean FORCE
+.PHONY: all lint test elab synth equiv gls model mutants clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -265,6 +265,45 @@ $(EQ_DIR)/%/result.txt: FORCE
 	  verdict=$$($(call equiv_verdict,$$status)); \
 	fi; \
 	printf '%-16s %-12s %8s  %s\n' $* $$kind $$seconds "$$verdict" > $@
+
+# gate-level test, not run in CI
+#
+# The whole core's synthesized netlist runs from unknown values beside the RTL core in the
+# top-level testbench, on the same inputs. The program and the RTL core are checked as in
+# make test, and the netlist's AXI outputs must equal the RTL core's every cycle after reset
+# (payloads while their channel is valid), with its valid and ready outputs known from the first
+# cycle after reset. The RAM macros run on the models in dv/gls, which corrupt what an edge with
+# unknown controls may write and fail the test if that happens after reset.
+
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/dgf_core/netlist.v
+GLS_PROGRAM ?= ecall
+GLS_SEED ?= 1
+GLS_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_MACRO_MODELS := dv/gls/dgf_gls_pkg.sv dv/gls/dgf_asap7_ram_model.sv dv/gls/dgf_asap7_regfile_model.sv \
+  $(filter-out %/ICGx1_ASAP7_75t_R.sv %/dgf_asap7_ram_model.sv %/dgf_asap7_regfile_model.sv,$(ELAB_MODELS))
+GLS_LOG := $(GLS_DIR)/$(GLS_PROGRAM).$(GLS_SEED).log
+
+# the netlist's top is renamed so that it can run beside the RTL core
+$(GLS_DIR)/dgf_core_netlist.v: $(GLS_NETLIST)
+	@test -f $< || { echo "FAIL gls: no netlist $<; run make synth SYNTH_UNITS=dgf_core"; exit 1; }
+	@mkdir -p $(@D)
+	sed 's/^module dgf_core(/module dgf_core_netlist(/' $< > $@
+	@grep -q '^module dgf_core_netlist(' $@ || { echo "FAIL gls: no module dgf_core in $<"; exit 1; }
+
+$(GLS_DIR)/gls.f: $(GLS_DIR)/dgf_core_netlist.v FORCE
+	@printf '%s\n' -f rtl/dgf_core.f -f dv/checkers/dgf_core_chk.f $(GLS_MACRO_MODELS) \
+	  $(GLS_DIR)/dgf_core_netlist.v dv/gls/dgf_gls_shadow.sv > $@
+
+gls: $(GLS_DIR)/gls.f $(TB_DPI_LIB) $(TESTS_BUILD)/$(GLS_PROGRAM).elf
+	@$(call sim_run,$(GLS_DIR)/gls.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) $(SIM_TEST_FLAGS) \
+	  $(GLS_SIM_FLAGS) $(call gls_library,$(GLS_CELL_MODELS)),tb,$(GLS_SEED),\
+	  +elf=$(TESTS_BUILD)/$(GLS_PROGRAM).elf $(call tb_args,$(GLS_PROGRAM))) > $(GLS_LOG) 2>&1; \
+	status=$$?; grep -E '^(PASS|FAIL|gls:|tb: error)' $(GLS_LOG); \
+	test $$status -eq 0 && grep -q '^PASS ' $(GLS_LOG) && \
+	  grep -q -E '^gls: [1-9][0-9]* cycles of netlist outputs compared' $(GLS_LOG) || \
+	  { echo "FAIL gls: see $(GLS_LOG)"; exit 1; }
 
 # protocol models
 #
