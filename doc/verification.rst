@@ -80,6 +80,12 @@ Other checks
        memory model and a bound probe that times mispredicted branches.
        Each integer kernel runs a second time for a table of its lost
        cycles and events (see below).
+   * - ``make equiv``
+     - Each unit's synthesized netlist, or a routed one, proved equal to
+       its RTL (see Netlist checks). Not run in CI.
+   * - ``make gls``
+     - The whole core's synthesized netlist run from unknown values beside
+       the RTL core on one program (see Netlist checks). Not run in CI.
 
 Cover points
 ------------
@@ -336,4 +342,48 @@ Corner cases
 
 Every corner-case test also compares each retired instruction with the
 reference model.
+
+Netlist checks
+--------------
+
+``make equiv`` synthesizes each unit of ``EQ_UNITS`` (every unit but the
+whole core by default) again, keeping the inner stages of synthesis. These
+guide the proof and leave the netlist as ``make synth`` writes it. The
+unit's RTL is then written as a reference and the netlist is proved equal
+to it, with the RAM macros and the clock-gate cell compared at their pins
+and registers free to be merged or copied. Only a proof passes. A run that
+ends without an answer, or that reaches the wall budget (``EQUIV_WALL_S``,
+1,800 s by default), fails. Where the reference holds unknown values, such
+as a read past the end of an array or of a RAM wrapper's rows, synthesis
+may give them any value, so the proof takes them as don't-care.
+
+A routed netlist is named by ``EQ_NETLIST_<unit>`` and proved in place of
+the synthesized one. A block that is laid out at other sizes or as a
+submodule takes its top, file list and parameters from ``EQ_TOP_<name>``,
+``EQ_LIST_<name>`` and ``EQ_PARAMS_<name>``::
+
+  make equiv EQ_UNITS='dgf_tlb dgf_mmu' NPROC=2
+  make equiv EQ_UNITS=dgf_l2 EQ_PARAMS_dgf_l2=SETS=256 EQ_NETLIST_dgf_l2=PATH
+
+``make gls`` runs the whole core's synthesized netlist
+(``build/synth/dgf_core/netlist.v``, written by
+``make synth SYNTH_UNITS=dgf_core``) in the top-level testbench beside the
+RTL core, on the same inputs. The RTL core drives the memory model and is
+compared with the reference model as in ``make test``. The netlist runs on
+the PDK's cell models with timing checks off, from unknown values in every
+register. From the first cycle after reset, and in every cycle after it:
+
+- the netlist's valid and ready outputs must be 0 or 1 and equal to the
+  RTL core's;
+- the payload of each AXI channel whose valid the RTL core asserts must
+  equal the RTL core's in every bit that the RTL core drives to 0 or 1.
+
+Outputs are sampled on the falling clock edge, because the cell models
+update their flip-flops in the same time step as the rising edge. The RAM
+macros run on the models in ``dv/gls/``. They start with random contents,
+hold the read data while the macro is idle, and make unknown every word
+that an edge with unknown controls may have written. Such an edge is
+expected in reset only and fails the test after it. ``GLS_PROGRAM``
+(``ecall`` by default) names the program and ``GLS_NETLIST`` another
+netlist of the core.
 
