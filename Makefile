@@ -226,7 +226,8 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 #
 # Each unit of EQ_UNITS is synthesized again with the inner stages that guide the proof, which
 # leave the netlist as make synth writes it, and the netlist is proved equal to the unit's RTL.
-# EQ_NETLIST_<unit> names another netlist of the unit, such as a routed one, to prove in its place.
+# EQ_NETLIST_<unit> names another netlist of the unit, such as a routed one, to prove in its place,
+# and EQ_STAGES_<unit> the stages of the synthesis that it came from, which then is not run again.
 # A block that is not a unit of make synth, or a unit at other sizes, takes EQ_TOP_<name>,
 # EQ_LIST_<name> and EQ_PARAMS_<name>. Only a proof passes; a run that ends without an answer fails.
 
@@ -250,9 +251,10 @@ $(EQ_DIR)/%/result.txt: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)/in
 	@echo "equiv $*"
 	@kind=$(if $(EQ_NETLIST_$*),given,synthesized); \
-	if ! $(call synth_stages_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in,$(call eq_params,$*),\
-	  $(@D)/in/stages) > $(@D)/synth.log 2>&1; then \
-	  verdict="fail: synthesis did not finish"; seconds=0; \
+	if $(if $(EQ_STAGES_$*),! cp -r $(EQ_STAGES_$*) $(@D)/in/stages,\
+	  ! $(call synth_stages_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in,$(call eq_params,$*),\
+	  $(@D)/in/stages) > $(@D)/synth.log 2>&1); then \
+	  verdict="fail: $(if $(EQ_STAGES_$*),no stages in $(EQ_STAGES_$*),synthesis did not finish)"; seconds=0; \
 	elif ! $(call equiv_ref_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in/ref.v,\
 	  $(call eq_params,$*)) > $(@D)/ref.log 2>&1; then \
 	  verdict="fail: the reference was not written"; seconds=0; \
