@@ -231,11 +231,16 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 # A block that is not a unit of make synth, or a unit at other sizes, takes EQ_TOP_<name>,
 # EQ_LIST_<name> and EQ_PARAMS_<name>. Only a proof passes; a run that ends without an answer fails.
 
-EQ_DIR := $(BUILD)/equiv
-EQ_UNITS ?= $(filter-out dgf_core,$(SYNTH_UNITS))
-eq_top = $(or $(EQ_TOP_$(1)),$(1))
-eq_list = $(or $(EQ_LIST_$(1)),rtl/$(1).f)
-eq_params = $(or $(EQ_PARAMS_$(1)),$(SYNTH_PARAMS_$(1)))
+# EQ_ROUTED=1 proves the routed netlists of make pnr instead, with the tops, file lists and
+# parameters of its layout parts, and the stages of its synthesis where it kept them.
+EQ_ROUTED ?=
+EQ_DIR := $(BUILD)/equiv$(if $(EQ_ROUTED),_routed)
+EQ_UNITS ?= $(if $(EQ_ROUTED),$(PNR_UNITS),$(filter-out dgf_core,$(SYNTH_UNITS)))
+eq_top = $(or $(EQ_TOP_$(1)),$(if $(EQ_ROUTED),$(PNR_TOP_$(1))),$(1))
+eq_list = $(or $(EQ_LIST_$(1)),$(if $(EQ_ROUTED),$(PNR_LIST_$(1))),rtl/$(1).f)
+eq_params = $(or $(EQ_PARAMS_$(1)),$(if $(EQ_ROUTED),$(PNR_PARAMS_$(1))),$(SYNTH_PARAMS_$(1)))
+eq_netlist = $(or $(EQ_NETLIST_$(1)),$(if $(EQ_ROUTED),$(BUILD)/pnr/$(1)/final.v))
+eq_stages = $(or $(EQ_STAGES_$(1)),$(if $(EQ_ROUTED),$(wildcard $(BUILD)/pnr/$(1)/synth/stages)))
 
 equiv: $(addprefix $(EQ_DIR)/,$(addsuffix /result.txt,$(EQ_UNITS)))
 	@printf '%-16s %-12s %8s  %s\n' unit netlist seconds result
@@ -250,16 +255,18 @@ equiv: $(addprefix $(EQ_DIR)/,$(addsuffix /result.txt,$(EQ_UNITS)))
 $(EQ_DIR)/%/result.txt: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D)/in
 	@echo "equiv $*"
-	@kind=$(if $(EQ_NETLIST_$*),given,synthesized); \
-	if $(if $(EQ_STAGES_$*),! cp -r $(EQ_STAGES_$*) $(@D)/in/stages,\
+	@kind=$(if $(EQ_NETLIST_$*),given,$(if $(EQ_ROUTED),routed,synthesized)); \
+	if $(if $(call eq_stages,$*),! cp -r $(call eq_stages,$*) $(@D)/in/stages,\
 	  ! $(call synth_stages_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in,$(call eq_params,$*),\
 	  $(@D)/in/stages) > $(@D)/synth.log 2>&1); then \
-	  verdict="fail: $(if $(EQ_STAGES_$*),no stages in $(EQ_STAGES_$*),synthesis did not finish)"; seconds=0; \
+	  verdict="fail: $(if $(call eq_stages,$*),no stages in $(call eq_stages,$*),synthesis did not finish)"; \
+	  seconds=0; \
 	elif ! $(call equiv_ref_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in/ref.v,\
 	  $(call eq_params,$*)) > $(@D)/ref.log 2>&1; then \
 	  verdict="fail: the reference was not written"; seconds=0; \
+	elif ! cp $(or $(call eq_netlist,$*),$(@D)/in/netlist.v) $(@D)/in/candidate.v; then \
+	  verdict="fail: no netlist $(call eq_netlist,$*)"; seconds=0; \
 	else \
-	  $(if $(EQ_NETLIST_$*),cp $(EQ_NETLIST_$*) $(@D)/in/candidate.v,cp $(@D)/in/netlist.v $(@D)/in/candidate.v); \
 	  $(call equiv_job,$(@D)/job.yaml,$(call eq_top,$*),in/ref.v,in/candidate.v,in/stages); \
 	  start=$$(date +%s); \
 	  ( $(call equiv_command,$(@D)) ) > $(@D)/run.log 2>&1; status=$$?; \
