@@ -357,12 +357,15 @@ ends without an answer, or that reaches the wall budget (``EQUIV_WALL_S``,
 as a read past the end of an array or of a RAM wrapper's rows, synthesis
 may give them any value, so the proof takes them as don't-care.
 
-A routed netlist is named by ``EQ_NETLIST_<unit>`` and proved in place of
-the synthesized one. A block that is laid out at other sizes or as a
-submodule takes its top, file list and parameters from ``EQ_TOP_<name>``,
-``EQ_LIST_<name>`` and ``EQ_PARAMS_<name>``::
+``make equiv EQ_ROUTED=1`` proves the routed netlists of ``make pnr``
+instead, part by part, with the tops, file lists and parameters of the
+layout parts. Another netlist of a unit is named by ``EQ_NETLIST_<unit>``
+and the stages of the synthesis it came from by ``EQ_STAGES_<unit>``. A
+block that is not a unit takes its top, file list and parameters from
+``EQ_TOP_<name>``, ``EQ_LIST_<name>`` and ``EQ_PARAMS_<name>``::
 
   make equiv EQ_UNITS='dgf_tlb dgf_mmu' NPROC=2
+  make equiv EQ_ROUTED=1 EQ_UNITS='dgf_l2 dgf_lsu_sq' NPROC=2
   make equiv EQ_UNITS=dgf_l2 EQ_PARAMS_dgf_l2=SETS=256 EQ_NETLIST_dgf_l2=PATH
 
 ``make gls`` runs the whole core's synthesized netlist
@@ -386,4 +389,89 @@ that an edge with unknown controls may have written. Such an edge is
 expected in reset only and fails the test after it. ``GLS_PROGRAM``
 (``ecall`` by default) names the program and ``GLS_NETLIST`` another
 netlist of the core.
+
+The last runs gave the results below, each on two threads or one of a
+shared machine. Every synthesized unit and the routed netlists of
+dgf_dispatch, dgf_icache and dgf_l2 (at 256 sets) were proved. Every proof
+but that of dgf_decode took the reference's unknown values as don't-care.
+The routed netlists of the other units and layout parts were not checked.
+``make gls`` passed with ``ecall``, 3,549 cycles compared, and the macros
+saw unknown controls at 188 edges in reset and none after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit
+     - Netlist
+     - Proof (s)
+     - Result
+   * - dgf_fetch
+     - synthesized
+     - 44
+     - equivalent
+   * - dgf_icache
+     - synthesized
+     - 30
+     - equivalent
+   * - dgf_decode
+     - synthesized
+     - 159
+     - equivalent
+   * - dgf_rename
+     - synthesized
+     - 47
+     - equivalent
+   * - dgf_dispatch
+     - synthesized
+     - 24
+     - equivalent
+   * - dgf_issue
+     - synthesized
+     - 804
+     - equivalent
+   * - dgf_intex
+     - synthesized
+     - 65
+     - equivalent
+   * - dgf_fpu
+     - synthesized
+     - 67
+     - equivalent
+   * - dgf_lsu
+     - synthesized
+     - 188
+     - equivalent
+   * - dgf_dcache
+     - synthesized
+     - 32
+     - equivalent
+   * - dgf_mmu
+     - synthesized
+     - 43
+     - equivalent
+   * - dgf_tlb
+     - synthesized
+     - 7
+     - equivalent
+   * - dgf_l2
+     - synthesized
+     - 54
+     - equivalent
+   * - dgf_rob
+     - synthesized
+     - 53
+     - equivalent
+   * - dgf_dispatch
+     - routed
+     - 16
+     - equivalent
+   * - dgf_icache
+     - routed
+     - 14
+     - equivalent
+   * - dgf_l2 (256 sets)
+     - routed
+     - 25
+     - equivalent
 
