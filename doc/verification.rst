@@ -391,10 +391,11 @@ expected in reset only and fails the test after it. ``GLS_PROGRAM``
 netlist of the core.
 
 The last runs gave the results below, each on two threads or one of a
-shared machine. Every synthesized unit and the routed netlists of
-dgf_dispatch, dgf_icache and dgf_l2 (at 256 sets) were proved. Every proof
-but that of dgf_decode took the reference's unknown values as don't-care.
-The routed netlists of the other units and layout parts were not checked.
+shared machine. Every synthesized unit was proved, and so were the routed
+netlists of dgf_icache, dgf_decode, dgf_dispatch, dgf_dcache, dgf_mmu and
+dgf_l2 (at 256 sets). Every proof but those of dgf_decode took the
+reference's unknown values as don't-care. The routed netlists of the other
+units and of the layout parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall``, 3,549 cycles compared, and the macros
 saw unknown controls at 188 edges in reset and none after it.
 
@@ -462,13 +463,25 @@ saw unknown controls at 188 edges in reset and none after it.
      - synthesized
      - 53
      - equivalent
+   * - dgf_icache
+     - routed
+     - 14
+     - equivalent
+   * - dgf_decode
+     - routed
+     - 169
+     - equivalent
    * - dgf_dispatch
      - routed
      - 16
      - equivalent
-   * - dgf_icache
+   * - dgf_dcache
      - routed
-     - 14
+     - 27
+     - equivalent
+   * - dgf_mmu
+     - routed
+     - 39
      - equivalent
    * - dgf_l2 (256 sets)
      - routed
