@@ -295,11 +295,12 @@ GLS_MACRO_MODELS := dv/gls/dgf_gls_pkg.sv dv/gls/dgf_asap7_ram_model.sv dv/gls/d
 GLS_LOG := $(GLS_DIR)/$(GLS_PROGRAM).$(GLS_SEED).log
 
 # the netlist's top is renamed so that it can run beside the RTL core
-$(GLS_DIR)/dgf_core_netlist.v: $(GLS_NETLIST)
-	@test -f $< || { echo "FAIL gls: no netlist $<; run make synth SYNTH_UNITS=dgf_core"; exit 1; }
+$(GLS_DIR)/dgf_core_netlist.v: FORCE
+	@test -f $(GLS_NETLIST) || \
+	  { echo "FAIL gls: no netlist $(GLS_NETLIST); run make synth SYNTH_UNITS=dgf_core"; exit 1; }
 	@mkdir -p $(@D)
-	sed 's/^module dgf_core(/module dgf_core_netlist(/' $< > $@
-	@grep -q '^module dgf_core_netlist(' $@ || { echo "FAIL gls: no module dgf_core in $<"; exit 1; }
+	sed 's/^module dgf_core(/module dgf_core_netlist(/' $(GLS_NETLIST) > $@
+	@grep -q '^module dgf_core_netlist(' $@ || { echo "FAIL gls: no module dgf_core in $(GLS_NETLIST)"; exit 1; }
 
 $(GLS_DIR)/gls.f: $(GLS_DIR)/dgf_core_netlist.v FORCE
 	@printf '%s\n' -f rtl/dgf_core.f -f dv/checkers/dgf_core_chk.f $(GLS_MACRO_MODELS) \
