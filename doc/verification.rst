@@ -396,8 +396,10 @@ netlists of dgf_icache, dgf_decode, dgf_dispatch, dgf_dcache, dgf_mmu and
 dgf_l2 (at 256 sets). Every proof but those of dgf_decode took the
 reference's unknown values as don't-care. The routed netlists of the other
 units and of the layout parts of dgf_issue and dgf_lsu were not checked.
-``make gls`` passed with ``ecall``, 3,549 cycles compared, and the macros
-saw unknown controls at 188 edges in reset and none after it.
+``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
+``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
+runs the macros saw unknown controls at 188 edges in reset and none after
+it.
 
 .. list-table::
    :header-rows: 1
