@@ -399,7 +399,10 @@ units and of the layout parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
-it.
+it. Both checks were also run once on a netlist with a planted fault, and
+both failed: the proof of dgf_dispatch's routed netlist with two output
+buffers swapped ended not equivalent, and ``make gls`` with two bits of
+``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
 .. list-table::
    :header-rows: 1
