@@ -6,9 +6,10 @@ NPROC := $(shell nproc)
 BUILD := build
 
 include tools/tools.mk
+include tools/gls.mk
 include syn/synth.mk
 
-.PHONY: all lint test elab synth model mutants clean FORCE
+.PHONY: all lint test elab synth equiv gls model mutants clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -220,6 +221,99 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 	@echo "synth $*"
 	@$(call synth_command,$*,rtl/$*.f,$(@D),$(SYNTH_PARAMS_$*)) > $@ 2>&1 || { tail -20 $@; exit 1; }
 	@grep -q '^synthesis result:' $@ || { echo "$@: no result line"; exit 1; }
+
+# equivalence of netlists with the RTL, not run in CI
+#
+# Each unit of EQ_UNITS is synthesized again with the inner stages that guide the proof, which
+# leave the netlist as make synth writes it, and the netlist is proved equal to the unit's RTL.
+# EQ_NETLIST_<unit> names another netlist of the unit, such as a routed one, to prove in its place,
+# and EQ_STAGES_<unit> the stages of the synthesis that it came from, which then is not run again.
+# A block that is not a unit of make synth, or a unit at other sizes, takes EQ_TOP_<name>,
+# EQ_LIST_<name> and EQ_PARAMS_<name>. Only a proof passes; a run that ends without an answer fails.
+
+# EQ_ROUTED=1 proves the routed netlists of make pnr instead, with the tops, file lists and
+# parameters of its layout parts, and the stages of its synthesis where it kept them.
+EQ_ROUTED ?=
+EQ_DIR := $(BUILD)/equiv$(if $(EQ_ROUTED),_routed)
+EQ_UNITS ?= $(if $(EQ_ROUTED),$(PNR_UNITS),$(filter-out dgf_core,$(SYNTH_UNITS)))
+eq_top = $(or $(EQ_TOP_$(1)),$(if $(EQ_ROUTED),$(PNR_TOP_$(1))),$(1))
+eq_list = $(or $(EQ_LIST_$(1)),$(if $(EQ_ROUTED),$(PNR_LIST_$(1))),rtl/$(1).f)
+eq_params = $(or $(EQ_PARAMS_$(1)),$(if $(EQ_ROUTED),$(PNR_PARAMS_$(1))),$(SYNTH_PARAMS_$(1)))
+eq_netlist = $(or $(EQ_NETLIST_$(1)),$(if $(EQ_ROUTED),$(BUILD)/pnr/$(1)/final.v))
+eq_stages = $(or $(EQ_STAGES_$(1)),$(if $(EQ_ROUTED),$(wildcard $(BUILD)/pnr/$(1)/synth/stages)))
+
+equiv: $(addprefix $(EQ_DIR)/,$(addsuffix /result.txt,$(EQ_UNITS)))
+	@printf '%-16s %-12s %8s  %s\n' unit netlist seconds result
+	@failed=0; for unit in $(EQ_UNITS); do \
+	  cat $(EQ_DIR)/$$unit/result.txt; \
+	  grep -q ' pass$$' $(EQ_DIR)/$$unit/result.txt || failed=$$((failed + 1)); \
+	done; \
+	echo "$$failed of $(words $(EQ_UNITS)) units failed"; [ $$failed -eq 0 ]
+
+# the checker refuses inputs in its own folder, so they lie in in/
+.NOTPARALLEL: equiv
+$(EQ_DIR)/%/result.txt: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/in
+	@echo "equiv $*"
+	@kind=$(if $(EQ_NETLIST_$*),given,$(if $(EQ_ROUTED),routed,synthesized)); \
+	if $(if $(call eq_stages,$*),! cp -r $(call eq_stages,$*) $(@D)/in/stages,\
+	  ! $(call synth_stages_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in,$(call eq_params,$*),\
+	  $(@D)/in/stages) > $(@D)/synth.log 2>&1); then \
+	  verdict="fail: $(if $(call eq_stages,$*),no stages in $(call eq_stages,$*),synthesis did not finish)"; \
+	  seconds=0; \
+	elif ! $(call equiv_ref_command,$(call eq_top,$*),$(call eq_list,$*),$(@D)/in/ref.v,\
+	  $(call eq_params,$*)) > $(@D)/ref.log 2>&1; then \
+	  verdict="fail: the reference was not written"; seconds=0; \
+	elif ! cp $(or $(call eq_netlist,$*),$(@D)/in/netlist.v) $(@D)/in/candidate.v; then \
+	  verdict="fail: no netlist $(call eq_netlist,$*)"; seconds=0; \
+	else \
+	  $(call equiv_job,$(@D)/job.yaml,$(call eq_top,$*),in/ref.v,in/candidate.v,in/stages); \
+	  start=$$(date +%s); \
+	  ( $(call equiv_command,$(@D)) ) > $(@D)/run.log 2>&1; status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  verdict=$$($(call equiv_verdict,$$status)); \
+	fi; \
+	printf '%-16s %-12s %8s  %s\n' $* $$kind $$seconds "$$verdict" > $@
+
+# gate-level test, not run in CI
+#
+# The whole core's synthesized netlist runs from unknown values beside the RTL core in the
+# top-level testbench, on the same inputs. The program and the RTL core are checked as in
+# make test, and the netlist's AXI outputs must equal the RTL core's every cycle after reset
+# (payloads while their channel is valid), with its valid and ready outputs known from the first
+# cycle after reset. The RAM macros run on the models in dv/gls, which corrupt what an edge with
+# unknown controls may write and fail the test if that happens after reset.
+
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_DIR)/dgf_core/netlist.v
+GLS_PROGRAM ?= ecall
+GLS_SEED ?= 1
+GLS_CELL_MODELS := $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_MACRO_MODELS := dv/gls/dgf_gls_pkg.sv dv/gls/dgf_asap7_ram_model.sv dv/gls/dgf_asap7_regfile_model.sv \
+  $(filter-out %/ICGx1_ASAP7_75t_R.sv %/dgf_asap7_ram_model.sv %/dgf_asap7_regfile_model.sv,$(ELAB_MODELS))
+GLS_LOG := $(GLS_DIR)/$(GLS_PROGRAM).$(GLS_SEED).log
+
+# the netlist's top is renamed so that it can run beside the RTL core
+$(GLS_DIR)/dgf_core_netlist.v: FORCE
+	@test -f $(GLS_NETLIST) || \
+	  { echo "FAIL gls: no netlist $(GLS_NETLIST); run make synth SYNTH_UNITS=dgf_core"; exit 1; }
+	@mkdir -p $(@D)
+	sed 's/^module dgf_core(/module dgf_core_netlist(/' $(GLS_NETLIST) > $@
+	@grep -q '^module dgf_core_netlist(' $@ || { echo "FAIL gls: no module dgf_core in $(GLS_NETLIST)"; exit 1; }
+
+$(GLS_DIR)/gls.f: $(GLS_DIR)/dgf_core_netlist.v FORCE
+	@printf '%s\n' -f rtl/dgf_core.f -f dv/checkers/dgf_core_chk.f $(GLS_MACRO_MODELS) \
+	  $(GLS_DIR)/dgf_core_netlist.v dv/gls/dgf_gls_shadow.sv > $@
+
+gls: $(GLS_DIR)/gls.f $(TB_DPI_LIB) $(TESTS_BUILD)/$(GLS_PROGRAM).elf
+	@$(call sim_run,$(GLS_DIR)/gls.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) $(SIM_TEST_FLAGS) \
+	  $(GLS_SIM_FLAGS) $(call gls_library,$(GLS_CELL_MODELS)),tb,$(GLS_SEED),\
+	  +elf=$(TESTS_BUILD)/$(GLS_PROGRAM).elf $(call tb_args,$(GLS_PROGRAM))) > $(GLS_LOG) 2>&1; \
+	status=$$?; grep -E '^(PASS|FAIL|gls:|tb: error)' $(GLS_LOG); \
+	test $$status -eq 0 && grep -q '^PASS ' $(GLS_LOG) && \
+	  grep -q -E '^gls: [1-9][0-9]* cycles of netlist outputs compared' $(GLS_LOG) || \
+	  { echo "FAIL gls: see $(GLS_LOG)"; exit 1; }
 
 # protocol models
 #

@@ -80,6 +80,12 @@ Other checks
        memory model and a bound probe that times mispredicted branches.
        Each integer kernel runs a second time for a table of its lost
        cycles and events (see below).
+   * - ``make equiv``
+     - Each unit's synthesized netlist, or a routed one, proved equal to
+       its RTL (see Netlist checks). Not run in CI.
+   * - ``make gls``
+     - The whole core's synthesized netlist run from unknown values beside
+       the RTL core on one program (see Netlist checks). Not run in CI.
 
 Cover points
 ------------
@@ -336,4 +342,154 @@ Corner cases
 
 Every corner-case test also compares each retired instruction with the
 reference model.
+
+Netlist checks
+--------------
+
+``make equiv`` synthesizes each unit of ``EQ_UNITS`` (every unit but the
+whole core by default) again, keeping the inner stages of synthesis. These
+guide the proof and leave the netlist as ``make synth`` writes it. The
+unit's RTL is then written as a reference and the netlist is proved equal
+to it, with the RAM macros and the clock-gate cell compared at their pins
+and registers free to be merged or copied. Only a proof passes. A run that
+ends without an answer, or that reaches the wall budget (``EQUIV_WALL_S``,
+1,800 s by default), fails. Where the reference holds unknown values, such
+as a read past the end of an array or of a RAM wrapper's rows, synthesis
+may give them any value, so the proof takes them as don't-care.
+
+``make equiv EQ_ROUTED=1`` proves the routed netlists of ``make pnr``
+instead, part by part, with the tops, file lists and parameters of the
+layout parts. Another netlist of a unit is named by ``EQ_NETLIST_<unit>``
+and the stages of the synthesis it came from by ``EQ_STAGES_<unit>``. A
+block that is not a unit takes its top, file list and parameters from
+``EQ_TOP_<name>``, ``EQ_LIST_<name>`` and ``EQ_PARAMS_<name>``::
+
+  make equiv EQ_UNITS='dgf_tlb dgf_mmu' NPROC=2
+  make equiv EQ_ROUTED=1 EQ_UNITS='dgf_l2 dgf_lsu_sq' NPROC=2
+  make equiv EQ_UNITS=dgf_l2 EQ_PARAMS_dgf_l2=SETS=256 EQ_NETLIST_dgf_l2=PATH
+
+``make gls`` runs the whole core's synthesized netlist
+(``build/synth/dgf_core/netlist.v``, written by
+``make synth SYNTH_UNITS=dgf_core``) in the top-level testbench beside the
+RTL core, on the same inputs. The RTL core drives the memory model and is
+compared with the reference model as in ``make test``. The netlist runs on
+the PDK's cell models with timing checks off, from unknown values in every
+register. From the first cycle after reset, and in every cycle after it:
+
+- the netlist's valid and ready outputs must be 0 or 1 and equal to the
+  RTL core's;
+- the payload of each AXI channel whose valid the RTL core asserts must
+  equal the RTL core's in every bit that the RTL core drives to 0 or 1.
+
+Outputs are sampled on the falling clock edge, because the cell models
+update their flip-flops in the same time step as the rising edge. The RAM
+macros run on the models in ``dv/gls/``. They start with random contents,
+hold the read data while the macro is idle, and make unknown every word
+that an edge with unknown controls may have written. Such an edge is
+expected in reset only and fails the test after it. ``GLS_PROGRAM``
+(``ecall`` by default) names the program and ``GLS_NETLIST`` another
+netlist of the core.
+
+The last runs gave the results below, each on two threads or one of a
+shared machine. Every synthesized unit was proved, and so were the routed
+netlists of dgf_icache, dgf_decode, dgf_dispatch, dgf_dcache, dgf_mmu and
+dgf_l2 (at 256 sets). Every proof but those of dgf_decode took the
+reference's unknown values as don't-care. The routed netlists of the other
+units and of the layout parts of dgf_issue and dgf_lsu were not checked.
+``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
+``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
+runs the macros saw unknown controls at 188 edges in reset and none after
+it. Both checks were also run once on a netlist with a planted fault, and
+both failed: the proof of dgf_dispatch's routed netlist with two output
+buffers swapped ended not equivalent, and ``make gls`` with two bits of
+``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit
+     - Netlist
+     - Proof (s)
+     - Result
+   * - dgf_fetch
+     - synthesized
+     - 44
+     - equivalent
+   * - dgf_icache
+     - synthesized
+     - 30
+     - equivalent
+   * - dgf_decode
+     - synthesized
+     - 159
+     - equivalent
+   * - dgf_rename
+     - synthesized
+     - 47
+     - equivalent
+   * - dgf_dispatch
+     - synthesized
+     - 24
+     - equivalent
+   * - dgf_issue
+     - synthesized
+     - 804
+     - equivalent
+   * - dgf_intex
+     - synthesized
+     - 65
+     - equivalent
+   * - dgf_fpu
+     - synthesized
+     - 67
+     - equivalent
+   * - dgf_lsu
+     - synthesized
+     - 188
+     - equivalent
+   * - dgf_dcache
+     - synthesized
+     - 32
+     - equivalent
+   * - dgf_mmu
+     - synthesized
+     - 43
+     - equivalent
+   * - dgf_tlb
+     - synthesized
+     - 7
+     - equivalent
+   * - dgf_l2
+     - synthesized
+     - 54
+     - equivalent
+   * - dgf_rob
+     - synthesized
+     - 53
+     - equivalent
+   * - dgf_icache
+     - routed
+     - 14
+     - equivalent
+   * - dgf_decode
+     - routed
+     - 169
+     - equivalent
+   * - dgf_dispatch
+     - routed
+     - 16
+     - equivalent
+   * - dgf_dcache
+     - routed
+     - 27
+     - equivalent
+   * - dgf_mmu
+     - routed
+     - 39
+     - equivalent
+   * - dgf_l2 (256 sets)
+     - routed
+     - 25
+     - equivalent
 
