@@ -1,0 +1,1 @@
+align_virtual_clocks -follow
