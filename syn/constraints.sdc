@@ -9,13 +9,19 @@ set output_delay_max 500
 set output_delay_min -20
 
 create_clock -name clk -period $clock_period $clock_port
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Ports are timed against a virtual copy of the clock, so that layout can give it the latency
+# of the clock tree at the neighbouring unit's registers. On the real clock, a port would
+# launch at the root while its capture waits behind the tree, and every input would need
+# hold buffers for the whole insertion delay.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk clk_ports}]
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_ports -max $input_delay_max $data_inputs
+set_input_delay -clock clk_ports -min $input_delay_min $data_inputs
+set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
@@ -61,6 +67,6 @@ set registered_inputs {
 foreach {pattern driver} $registered_inputs {
   set ports [get_ports -quiet -filter "direction == input" $pattern]
   if {[llength $ports] > 0} {
-    set_input_delay -clock clk -max $registered_input_delay_max $ports
+    set_input_delay -clock clk_ports -max $registered_input_delay_max $ports
   }
 }
