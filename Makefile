@@ -7,8 +7,10 @@ BUILD := build
 
 include tools/tools.mk
 include syn/synth.mk
+include tools/pnr.mk
+include layout/units.mk
 
-.PHONY: all lint test elab synth model mutants clean FORCE
+.PHONY: all lint test elab synth pnr model mutants clean FORCE
 .SECONDEXPANSION:
 
 all: lint test elab
@@ -220,6 +222,60 @@ $(SYNTH_DIR)/%/synth.log: FORCE
 	@echo "synth $*"
 	@$(call synth_command,$*,rtl/$*.f,$(@D),$(SYNTH_PARAMS_$*)) > $@ 2>&1 || { tail -20 $@; exit 1; }
 	@grep -q '^synthesis result:' $@ || { echo "$@: no result line"; exit 1; }
+
+# layout, not run in CI
+#
+# Each unit of PNR_UNITS (layout/units.mk) is synthesized with its layout parameters and taken
+# to a routed design by OpenROAD-flow-scripts with layout/config.mk. layout/results.py reads the
+# flow's reports into one result line a unit, and the target fails unless every unit is routed
+# without DRC violations and meets setup and hold at both corners. Units run one after another.
+
+PNR_DIR := $(BUILD)/pnr
+PNR_THREADS := 4
+
+pnr_top = $(or $(PNR_TOP_$(1)),$(1))
+pnr_list = $(or $(PNR_LIST_$(1)),rtl/$(1).f)
+
+pnr:
+	@if [ -z "$(FLOW_HOME)" ]; then echo "FLOW_HOME is not set"; exit 1; fi
+	@if [ -z "$(strip $(PNR_UNITS))" ]; then echo "no units to lay out"; exit 1; fi
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory -k -j1 $(addprefix $(PNR_DIR)/,$(addsuffix /result.txt,$(PNR_UNITS))) \
+	  || true
+	@printf '%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %8s %s\n' unit cells macros "core um2" util% drc \
+	  "setup WC" "hold BC" "setup BC" "hold WC" "time s" "failed stage"
+	@passed=0; failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  line=$$(grep -h '^pnr result:' $(PNR_DIR)/$$unit/result.txt 2>/dev/null); \
+	  if [ -z "$$line" ]; then echo "$$unit: no result"; failed=$$((failed + 1)); continue; fi; \
+	  echo "$$line" | awk '{ printf "%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %8s %s\n", \
+	    $$3, $$5, $$7, $$9, $$11, $$17, $$19, $$21, $$23, $$25, $$27, $$29 }'; \
+	  if echo "$$line" | grep -q ' result pass$$'; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	for unit in $(PNR_UNITS); do grep -h '^pnr problem:' $(PNR_DIR)/$$unit/result.txt 2>/dev/null; done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+# the flow runs without this make's flags and command-line variables
+$(PNR_DIR)/%/result.txt: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)/synth
+	@echo "pnr $*"
+	@start=$$(date +%s); synth=0; flow=1; \
+	$(call synth_command,$(call pnr_top,$*),$(call pnr_list,$*),$(@D)/synth,$(PNR_PARAMS_$*)) \
+	  > $(@D)/synth/synth.log 2>&1 || synth=$$?; \
+	if [ $$synth -eq 0 ]; then \
+	  MAKEFLAGS= MAKEOVERRIDES= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/layout/config.mk \
+	    PNR_UNIT=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(abspath $(@D)/synth/netlist.v) \
+	    WORK_HOME=$(abspath $(@D)) NUM_CORES=$(PNR_THREADS) $(pnr_flow_tools) finish \
+	    > $(@D)/flow.log 2>&1 && flow=0; \
+	  for kind in v sdc def; do \
+	    if [ -f $(@D)/results/asap7/$*/base/6_final.$$kind ]; then \
+	      cp $(@D)/results/asap7/$*/base/6_final.$$kind $(@D)/final.$$kind; fi; \
+	  done; \
+	fi; \
+	python3 layout/results.py $(@D) $* --synth-status $$synth --flow-status $$flow \
+	  --runtime $$(($$(date +%s) - start)) > $@; status=$$?; \
+	cat $@; exit $$status
 
 # protocol models
 #

@@ -1,0 +1,40 @@
+LAYOUT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/../syn/constraints.sdc
+
+# macros
+PNR_MACROS := \
+  fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+  fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(PNR_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
+
+# Hold is repaired to 10 ps above zero, because extraction after detailed routing moves
+# early paths by a few picoseconds against the estimate that the repair sees. The flow's own
+# repair stops at a buffer count of a fifth of the cells, which port paths of a wide unit
+# exceed, so hold is repaired once more after the clock tree without that limit.
+export HOLD_SLACK_MARGIN = 10
+export POST_CTS_TCL = $(LAYOUT_DIR)/hold.tcl
+
+# reports
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/report.tcl
