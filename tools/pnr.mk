@@ -6,8 +6,8 @@ PNR_ROUTER := laypnr
 # kept in the design database, and the stock flow does not read PNR_ALIGN_VIRTUAL_CLOCKS.
 PNR_HOOKS := POST_SYNTH_TCL=$(CURDIR)/tools/pnr_align.tcl
 
-# the router's own wiring check after detailed routing, for opens by metal alone
-PNR_HOOKS += POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl
+# hold repair on extracted wires and the router's own check for opens, after detailed routing
+PNR_HOOKS += POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_route.tcl
 
 # flow variables that put the router in place
 pnr_flow_tools = OPENROAD_EXE=$(shell command -v $(PNR_ROUTER)) $(PNR_HOOKS)
