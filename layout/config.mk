@@ -29,10 +29,19 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = $(or $(PLACE_DENSITY_$(PNR_UNIT)),0.60)
 
-# Hold is repaired to 10 ps above zero, because extraction after detailed routing moves
-# early paths by a few picoseconds against the estimate that the repair sees. The flow's own
-# repair stops at a buffer count of a fifth of the cells, which port paths of a wide unit
-# exceed, so hold is repaired once more after the clock tree without that limit.
+# Pins take every track of two layers on each side, because several units have more pins than
+# every second track of one layer holds around a die of their cell area.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# dgf_dispatch has 9,605 pins on 1,200 um2 of cells
+CORE_UTILIZATION_dgf_dispatch := 20
+
+# Hold is repaired to 10 ps above zero, to leave room for the difference between placement
+# estimates and extracted wires. The flow's own repair stops at a buffer count of a fifth of the
+# cells, which the port paths of a wide unit exceed, so hold is repaired once more after the
+# clock tree without that limit.
 export HOLD_SLACK_MARGIN = 10
 export POST_CTS_TCL = $(LAYOUT_DIR)/hold.tcl
 

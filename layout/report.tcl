@@ -17,6 +17,9 @@ foreach net [[ord::get_db_block] getNets] {
 puts $channel "unrouted nets $unrouted"
 close $channel
 
+# design rules on the final wiring
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
+
 # worst slack by corner
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {

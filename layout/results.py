@@ -83,7 +83,7 @@ def collect(work, unit):
     values["core_area"] = metric(metrics, "finish__design__core__area")
     values["utilization"] = 100 * metric(metrics, "finish__design__instance__utilization")
 
-    drc = read_text(reports / "5_route_drc.rpt")
+    drc = read_text(reports / "6_drc.rpt")
     values["drc"] = len(re.findall(r"^violation type:", drc, re.M))
 
     wiring = re.search(r"^wiring faults (\d+)$", read_text(reports / "5_wiring.rpt"), re.M)

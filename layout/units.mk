@@ -5,3 +5,22 @@ PNR_UNITS := dgf_fetch dgf_icache dgf_decode dgf_rename dgf_dispatch dgf_intex d
 
 # the L2 at 128 KiB
 PNR_PARAMS_dgf_l2 := SETS=256
+
+# dgf_issue: the store queue (the largest of the eight), the shared read ports, and the two
+# register files, the integer one at 64 of its 144 registers
+ISSUE_PARTS := dgf_issue_queue_st dgf_issue_ports dgf_issue_regfile_int dgf_issue_regfile_fp
+PNR_TOP_dgf_issue_queue_st := dgf_issue_queue
+PNR_PARAMS_dgf_issue_queue_st := PIPE=5 DEPTH=10 SELECTS=2
+PNR_TOP_dgf_issue_regfile_int := dgf_issue_regfile
+PNR_PARAMS_dgf_issue_regfile_int := REGS=64
+PNR_TOP_dgf_issue_regfile_fp := dgf_issue_regfile
+PNR_PARAMS_dgf_issue_regfile_fp := REGS=96 READS=6 WRITES=3 ZERO_REG=0
+$(foreach part,$(ISSUE_PARTS),$(eval PNR_LIST_$(part) := rtl/dgf_issue.f))
+
+# dgf_lsu: the load and store queues, the store-set predictor, the load pipe and the DTLB
+LSU_PARTS := dgf_lsu_lq dgf_lsu_sq dgf_lsu_storeset dgf_lsu_load dgf_lsu_dtlb
+PNR_TOP_dgf_lsu_dtlb := dgf_tlb
+PNR_PARAMS_dgf_lsu_dtlb := ENTRIES=32 PORTS=2 MISSES=2
+$(foreach part,$(LSU_PARTS),$(eval PNR_LIST_$(part) := rtl/dgf_lsu.f))
+
+PNR_UNITS += $(ISSUE_PARTS) $(LSU_PARTS)
