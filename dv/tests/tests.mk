@@ -25,6 +25,9 @@ RAND_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDOM_TESTS := $(addprefix rand_,$(RAND_SEEDS)) $(addprefix randfp_,$(RAND_SEEDS))
 RECOVERY_SEEDS ?= 1 2 3 4
 RANDOM_TESTS += $(addprefix randrec_,$(RECOVERY_SEEDS))
+RANDSYS := $(TESTS_ROOT)/../scripts/randsys.py
+SYSTEM_SEEDS ?= 1 2 3 4 5 6 7 8
+RANDOM_TESTS += $(addprefix randsys_,$(SYSTEM_SEEDS))
 
 # These need devices or behaviour that Spike lacks (the timer and interrupt
 # registers, the ordering device, misaligned accesses done in hardware); the
@@ -51,6 +54,8 @@ TESTS_CORE_ONLY += lsu_split_forward
 TESTS_CORE_ONLY += lsu_split_load_tlb
 TESTS_CORE_ONLY += lsu_split_set
 TESTS_CORE_ONLY += lsu_split_rate
+# privileged random programs use the timer and interrupt devices
+TESTS_CORE_ONLY += $(addprefix randsys_,$(SYSTEM_SEEDS))
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
@@ -83,6 +88,10 @@ $(TESTS_BUILD)/randfp_%.S: $(RANDGEN) | $(TESTS_BUILD)
 $(TESTS_BUILD)/randrec_%.S: $(RANDGEN) | $(TESTS_BUILD)
 	$(PYTHON) $(RANDGEN) --seed $* --recovery 40 --blocks 150 -o $@
 
+# traps, interrupts, CSR, page-table and code changes among the random blocks, in M and S-mode
+$(TESTS_BUILD)/randsys_%.S: $(RANDSYS) $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDSYS) --seed $* -o $@
+
 $(TESTS_BUILD)/rand%.elf: $(TESTS_BUILD)/rand%.S $(TESTS_COMMON)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
@@ -96,7 +105,7 @@ $(TESTS_BUILD):
 	mkdir -p $@
 
 .PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S \
-  $(TESTS_BUILD)/randrec_%.S
+  $(TESTS_BUILD)/randrec_%.S $(TESTS_BUILD)/randsys_%.S
 
 # Spike sees main memory and the device page as plain memory. Its own UART
 # would sit on the device page, so it gets a device tree without one. Its exit
