@@ -92,7 +92,7 @@ tb-cov-run: $(TB_COV_BIN) tb-check-elf
 	$(call tb_cov_command,$(TB_NAME),$(TB_SEED),$(TB_PLUSARGS)); $(call TB_VERDICT,$(TB_LOG).cov.log)
 
 # every program runs on the core as the test core_<name>, with the testbench
-# arguments named on the first line of its source
+# arguments named on the first line of its source, or in TB_ARGS_<name> for a generated one
 TB_TEST_RTL := rtl/dgf_core.f dv/checkers/dgf_core_chk.f
 tb_source = $(firstword $(wildcard $(TESTS_CASES)/kernels/$(1).c $(TESTS_CASES)/directed/$(1).S \
   $(TESTS_CASES)/directed/$(1).c))
@@ -102,7 +102,7 @@ define core_test
 TESTS += core_$(1)
 TEST_DEPS_core_$(1) = $(TB_DPI_LIB) $(TESTS_BUILD)/$(1).elf
 TEST_CMD_core_$(1) = $$(call sim_run,$(TB_TEST_RTL) $(TB_F),$$(call sim_dpi_lib,$(TB_DPI_LIB)) \
-  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$(1).elf $(call tb_args,$(1)))
+  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$(1).elf $(call tb_args,$(1)) $$(TB_ARGS_$(1)))
 endef
 
 $(foreach t,$(TESTS_ALL),$(eval $(call core_test,$(t))))

@@ -28,6 +28,7 @@ RANDOM_TESTS += $(addprefix randrec_,$(RECOVERY_SEEDS))
 RANDSYS := $(TESTS_ROOT)/../scripts/randsys.py
 SYSTEM_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDOM_TESTS += $(addprefix randsys_,$(SYSTEM_SEEDS))
+$(foreach seed,$(SYSTEM_SEEDS),$(eval TB_ARGS_randsys_$(seed) := +irq_lines=7 +irq_gap=3000))
 
 # These need devices or behaviour that Spike lacks (the timer and interrupt
 # registers, the ordering device, misaligned accesses done in hardware); the
