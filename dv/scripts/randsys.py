@@ -2,7 +2,7 @@
 """Seeded random RV64 program that mixes privileged operations with the random blocks.
 
 The program switches between M-mode and S-mode under Sv39 (odd seeds) or Sv48
-(even seeds), and its own M-mode vector skips every faulting instruction, so
+(even seeds), and its own M-mode and S-mode vectors skip every faulting instruction, so
 traps, interrupts, CSR writes, page-table changes and code changes land among
 ordinary blocks and on the shadows of mispredicted branches.
 """
@@ -53,7 +53,7 @@ SLOT_WORDS = 8
 # interrupts the vector handles: timer by mtimecmp, the others by their enable bit
 MIE_ALL = 0xAAA
 
-# slot contents: (encoding, instruction length), the last one returns
+# jalr x0, 0(ra), the last word of every slot
 SLOT_RETURN = 0x00008067
 
 
@@ -73,6 +73,9 @@ class SystemGenerator(Generator):
         self.sv48 = sv48
         self.mode = "M"
         self.sites = []
+        # exceptions from S-mode that go to the S-mode vector; ecall from S never does
+        self.delegated = [cause for cause in (2, 3, 4, 6, 12, 13, 15) if self.rng.random() < 0.5]
+        self.software_to_s = self.rng.random() < 0.5
 
     # shadow branches
     def advance(self, temp):
@@ -294,7 +297,7 @@ class SystemGenerator(Generator):
         self.emit(f"li {temp}, {DEVICE_MTIME}")
         self.emit(f"ld {value}, 0({temp})")
         self.emit(f"addi {value}, {value}, {delay or self.rng.randint(5, 600)}")
-        self.emit(f"sd {value}, -8({temp})")
+        self.emit(f"sd {value}, {DEVICE_MTIMECMP - DEVICE_MTIME}({temp})")
 
     def wait(self):
         self.arm_timer(self.rng.randint(5, 300))
@@ -318,6 +321,14 @@ class SystemGenerator(Generator):
             value = self.reg((temp,))
             self.emit(f"li {value}, {self.rng.choice([1, 2, 4])}")
             self.emit(f"sd {value}, 0({temp})")
+
+    def supervisor_interrupts(self):
+        temp = self.reg()
+        if self.rng.random() < 0.5:
+            self.emit(f"{self.rng.choice(['csrsi', 'csrci'])} sstatus, 2")
+        else:
+            self.emit(f"li {temp}, 2")
+            self.emit(f"csrs {'sip' if self.software_to_s else 'sstatus'}, {temp}")
 
     def reservation(self):
         address = self.reg()
@@ -427,9 +438,11 @@ class SystemGenerator(Generator):
         elif kind < 83:
             self.loop()
         elif self.mode == "S":
-            if kind < 90:
+            if kind < 88:
                 for _ in range(self.rng.randint(1, 3)):
                     self.window_access()
+            elif kind < 90:
+                self.supervisor_interrupts()
             else:
                 self.emit("ecall")
                 self.mode = "M"
@@ -508,6 +521,43 @@ sys_vector:
 """
         return lines.strip("\n").split("\n")
 
+    # the S-mode vector handles the delegated exceptions as the M-mode one does, and the
+    # delegated software interrupt by clearing it
+    def supervisor_vector(self):
+        lines = """
+  .align 2
+sys_supervisor_vector:
+  csrrw t0, sscratch, t0
+  sd t1, 0(t0)
+  sd t2, 8(t0)
+  csrr t1, scause
+  bltz t1, .Lsys_s_interrupt
+  li t2, 12
+  beq t1, t2, .Lsys_s_fetch
+  csrr t1, sepc
+  lhu t2, 0(t1)
+  andi t2, t2, 3
+  addi t1, t1, 2
+  xori t2, t2, 3
+  bnez t2, 1f
+  addi t1, t1, 2
+1:
+  csrw sepc, t1
+  j .Lsys_s_return
+.Lsys_s_fetch:
+  csrw sepc, ra
+  j .Lsys_s_return
+.Lsys_s_interrupt:
+  li t1, 2
+  csrc sip, t1
+.Lsys_s_return:
+  ld t1, 0(t0)
+  ld t2, 8(t0)
+  csrrw t0, sscratch, t0
+  sret
+"""
+        return lines.strip("\n").split("\n")
+
     def recursion(self, index):
         self.place(f".Lrecurse{index}")
         self.emit("addi sp, sp, -16")
@@ -583,6 +633,10 @@ sys_vector:
   csrw mtvec, t0
   la t0, sys_save
   csrw mscratch, t0
+  la t0, sys_supervisor_vector
+  csrw stvec, t0
+  la t0, sys_supervisor_save
+  csrw sscratch, t0
   li t0, 7
   csrw mcounteren, t0
   li t0, -1
@@ -642,6 +696,8 @@ sys_vector:
   bnez t2, 1b
 """
         lines = text.strip("\n").split("\n")
+        lines += [f"  li t0, {sum(1 << cause for cause in self.delegated)}", "  csrw medeleg, t0",
+                  f"  li t0, {2 if self.software_to_s else 0}", "  csrw mideleg, t0"]
         for index, page in enumerate(WINDOW_PAGES):
             if page is None:
                 continue
@@ -676,6 +732,7 @@ sys_vector:
         self.recursion(1)
         out += self.lines
         out += self.vector()
+        out += self.supervisor_vector()
         out += self.straddle
         out += ["", "  .data", "  .align 12", "rand_window:"]
         for _ in range(512):
@@ -684,7 +741,7 @@ sys_vector:
             out += ["  .align 12", f"{name}:"]
             out += [f"  .dword 0x{self.rng.getrandbits(64):016x}" for _ in range(512)]
         out += ["  .align 12", "sys_slot:", f"  .word {SLOT_RETURN}", "  .zero 4092",
-                "  .align 3", "sys_save:", "  .zero 16"]
+                "  .align 3", "sys_save:", "  .zero 16", "sys_supervisor_save:", "  .zero 16"]
         out += ["", "  .bss"]
         for name in ("sys_root39", "sys_root48", "sys_l1_main", "sys_l0_main", "sys_l1_window",
                      "sys_l0_window"):
