@@ -55,6 +55,8 @@ TESTS_CORE_ONLY += lsu_split_forward
 TESTS_CORE_ONLY += lsu_split_load_tlb
 TESTS_CORE_ONLY += lsu_split_set
 TESTS_CORE_ONLY += lsu_split_rate
+# Spike keeps mcountinhibit at zero
+TESTS_CORE_ONLY += counters
 # privileged random programs use the timer and interrupt devices
 TESTS_CORE_ONLY += $(addprefix randsys_,$(SYSTEM_SEEDS))
 
