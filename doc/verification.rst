@@ -38,6 +38,8 @@ Test suites
    * - Random programs
      - ``dv/scripts/randgen.py`` with seeds 1 to 8, integer and with FP,
        and seeds 1 to 4 in the recovery mode (``randrec_<seed>``).
+       ``dv/scripts/randsys.py`` with seeds 1 to 8 (``randsys_<seed>``),
+       privileged programs described below.
    * - Reset runs
      - Directed programs run again from the start after a reset that is
        asserted while the memory model holds both reads and writes, as the
@@ -231,6 +233,55 @@ commit or as a hang. The state lives in x29 and the round count in x30,
 which no other block writes. Each program retires 78,000 to 81,000
 instructions.
 
+Privileged random programs
+--------------------------
+
+``dv/scripts/randsys.py`` writes programs that move between M-mode and
+S-mode under Sv39 (odd seeds) or Sv48 (even seeds) and mix privileged
+operations into the blocks of ``randgen.py``. Main memory is mapped to
+itself with 4 KiB pages over its first 2 MiB, and a window at 1 GiB holds
+pages with every kind of permission: read-write, read-only,
+execute-only, user, unmapped, without A or D, an alias of a code slot,
+and a page of code whose next page is unmapped. The program installs its
+own M-mode and S-mode vectors. Each skips the instruction that faulted,
+resumes a failed fetch at ``ra``, and clears the interrupt it took. An
+``ecall`` from S-mode returns to M-mode. Each seed delegates its own set
+of exceptions, and perhaps the supervisor software interrupt, to S-mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operation
+     - Forms
+   * - Traps
+     - Illegal instructions, ``ebreak``, ``ecall`` in M-mode, misaligned
+       LR, SC and AMOs, jumps into unmapped pages, into a 32-bit
+       instruction that crosses into an unmapped page and into I/O, and
+       loads, stores and atomics to the window pages. Each also appears
+       in the shadow of a branch on a xorshift bit that resolves early or
+       after a load or divide, so it is reached both on the taken and on
+       the wrong path.
+   * - Translation and protection
+     - PTE changes with a full or address ``sfence.vma``, ``satp``
+       switched between the Sv39 and Sv48 roots (one table tree serves
+       both), SUM and MXR, MPRV sections with MPP at S, PMP entry 0 over a
+       window page with any permission, and ``menvcfg.ADUE``.
+   * - Code
+     - Code written to a slot, then ``fence.i``, called through its own
+       address or its window alias, and 32-bit instructions, taken
+       branches and jumps that cross a page boundary.
+   * - Interrupts
+     - ``+irq_lines=7 +irq_gap=3000`` pulses, the timer armed 5 to 600
+       cycles ahead, ``wfi`` after arming it, ``mip`` software bits, the
+       interrupt-control register, and MIE, SIE and ``mie`` changes.
+   * - Others
+     - LR/SC loops and AMOs, recursion 12 to 40 calls deep, reserved
+       rounding modes and ``fflags``, and counter checks that the program
+       makes itself with interrupts off (an inhibited ``minstret`` and
+       ``mcycle`` hold the written value, and ``minstret`` counts exactly
+       the instructions after its own write).
+
 Translation progress
 --------------------
 
@@ -336,4 +387,50 @@ Corner cases
 
 Every corner-case test also compares each retired instruction with the
 reference model.
+
+Privilege and CSR changes
+-------------------------
+
+These programs check that an access or an FP operation uses the privilege,
+SUM, MXR, translation, protection and rounding mode of its own time, also
+right after a trap, an ``xRET`` or a CSR write. Every one of them except
+``core_counters`` also passes on Spike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``core_xret_previous_mode``
+     - ``mret`` leaves MPP at U and keeps MPRV when it returns to M-mode.
+       MPRV loads of a user page with MPP written as U or at S with SUM, on
+       a cold and a warm DTLB, after a trap returned by a vector with or
+       without an ``mstatus`` write, and with PMP giving the page read and
+       execute only.
+   * - ``core_fault_record_stale``
+     - A load faults in translation with a younger load of its page in
+       flight, then SUM or MXR is set, or the load runs at U-level through
+       MPRV, and a new load of the page must succeed.
+   * - ``core_mprv_privilege``
+     - MPRV is set and cleared while MPP holds U, and then a load, an
+       LR/SC pair and a store in S-mode must translate at S-level.
+   * - ``core_csr_then_access``
+     - Each access follows its CSR write at once: S-mode loads alternate
+       between two ``satp`` trees that map one page differently, a user
+       page is loaded with SUM set and then cleared, an execute-only page
+       with MXR set and then cleared, and an MPRV load follows a PMP write
+       that removes read permission.
+   * - ``core_fflags_speculative``
+     - 400 rounds of FP operations that each raise one flag, skipped on
+       unpredictable branches, so that many run on wrong paths. The flags
+       expected are kept without FP and compared every round, with
+       ``fflags`` cleared now and then. Each round also sets ``frm`` and
+       compares a divide in the dynamic mode with the same divide in the
+       static mode.
+   * - ``core_counters``
+     - An inhibited ``minstret`` and ``mcycle`` hold their written values,
+       ``minstret`` does not count its own write, a fused pair counts two,
+       and ``cycle`` and ``instret`` read the machine counters. Spike keeps
+       ``mcountinhibit`` at zero, so it runs on the core only.
 
