@@ -122,10 +122,10 @@ main:
   srli t0, t0, 2
   ori t0, t0, 0x1ff
   csrw pmpaddr0, t0
-  li t0, -1
-  csrw pmpaddr1, t0
   li t0, 0x1f00 | 0x18 | 0x1
   csrw pmpcfg0, t0
+  li t0, -1
+  csrw pmpaddr1, t0
   li t0, MSTATUS_MPP
   csrc mstatus, t0
   li t0, (PRV_S << 11) | MSTATUS_MPRV
