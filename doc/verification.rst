@@ -421,6 +421,11 @@ right after a trap, an ``xRET`` or a CSR write. Every one of them except
        page is loaded with SUM set and then cleared, an execute-only page
        with MXR set and then cleared, and an MPRV load follows a PMP write
        that removes read permission.
+   * - ``core_fetch_after_remap``
+     - Under Sv48, one virtual code page is backed by either of two
+       physical pages, by the choice of ``satp`` or by its PTE rewritten in
+       place and followed by ``sfence.vma``. Every jump to it follows the
+       change at once and must run the code behind the new mapping.
    * - ``core_fflags_speculative``
      - 400 rounds of FP operations that each raise one flag, skipped on
        unpredictable branches, so that many run on wrong paths. The flags
