@@ -282,6 +282,33 @@ of exceptions, and perhaps the supervisor software interrupt, to S-mode.
        ``mcycle`` hold the written value, and ``minstret`` counts exactly
        the instructions after its own write).
 
+Each of the suite's programs retires 21,500 to 25,200 instructions and
+takes 66 to 104 traps and interrupts in M-mode and up to 11 in S-mode.
+Beyond the suite, these runs have been made, all with no mismatch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Seeds
+     - Testbench arguments
+     - Result
+   * - 1 to 8 (the suite)
+     - ``+irq_lines=7 +irq_gap=3000``
+     - pass
+   * - 9 to 16
+     - ``+irq_lines=7 +irq_gap=800 +backpressure=20``
+     - pass
+   * - 21, 22 (``--blocks 600``)
+     - ``+irq_lines=7 +irq_gap=400 +mem_latency_max=100``
+     - pass
+   * - 23 (``--blocks 600``)
+     - ``+irq_lines=5 +irq_gap=1500 +backpressure=30``
+     - pass
+   * - 24 (``--blocks 600``)
+     - ``+irq_lines=3 +irq_gap=1500 +mem_latency=5``
+     - pass
+
 Translation progress
 --------------------
 
