@@ -308,6 +308,19 @@ Beyond the suite, these runs have been made, all with no mismatch:
    * - 24 (``--blocks 600``)
      - ``+irq_lines=3 +irq_gap=1500 +mem_latency=5``
      - pass
+   * - 25, 26
+     - ``+irq_lines=7 +irq_gap=300 +mem_latency_min=1 +mem_latency_max=200``
+     - pass
+   * - 27, 28
+     - ``+irq_lines=6 +irq_gap=1000 +stall_r=40``
+     - pass
+   * - 29, 30
+     - ``+irq_gap=200 +irq_pulse_min=1 +irq_pulse_max=5``, with meip
+       (29) or msip (30) alone
+     - pass
+   * - 31, 32
+     - ``+irq_lines=7 +irq_gap=3000 +mem_latency=60``
+     - pass
 
 Translation progress
 --------------------

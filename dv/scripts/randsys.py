@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Seeded random RV64 program that mixes privileged operations with the random blocks.
-
-The program switches between M-mode and S-mode under Sv39 (odd seeds) or Sv48
-(even seeds), and its own M-mode and S-mode vectors skip every faulting instruction, so
-traps, interrupts, CSR writes, page-table changes and code changes land among
-ordinary blocks and on the shadows of mispredicted branches.
-"""
+"""Seeded random RV64 program that mixes privileged operations into the random blocks."""
 
 import argparse
 import sys
