@@ -497,6 +497,7 @@ module tb_issue;
       default: pipe = PIPE_FP1;
     endcase
     if ((mode == 1 || mode == 3) && kind == K_ALU) pipe = PIPE_ALU0;
+    if (mode == 4 && !branch_outstanding && kind == K_ALU) pipe = PIPE_ALUBR;
     need = (kind == K_STORE) ? 2 : 1;
     if (int'(writes[pipe][0]) + int'(writes[pipe][1]) + need > 2) return 1'b0;
     if (int'(writes[pipe][0]) + int'(writes[pipe][1]) + need > int'(free[pipe])) return 1'b0;
@@ -532,7 +533,6 @@ module tb_issue;
       default: dest_fp = 1'b0;
     endcase
 
-    if (mode == 4 && !branch_outstanding && kind == K_ALU) pipe = PIPE_ALUBR;
     index = rob_tail;
     u = '0;
     u.pipe = pipe;
