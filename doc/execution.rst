@@ -103,6 +103,43 @@ only delays the write.
      - from issue
      - The slot six cycles ahead is reserved.
 
+Issue queue writes
+------------------
+
+Dispatch writes at most two micro-ops into a queue in one cycle, on write
+ports 0 and 1, and port 1 is used only together with port 0. The entries of
+a queue are split into two banks, the even entries and the odd entries. Each
+port writes one bank, and a bank takes at most one micro-op a cycle, so an
+entry needs no multiplexer between the two ports. The queue picks the lowest
+free entry of each bank. Port 0 writes the even bank unless the odd bank had
+more free entries at the end of the cycle before, in which case the ports
+trade banks. A lone write therefore goes to the bank with more room.
+
+Two writes need a free entry in each bank. The ``free`` count that a queue
+reports to dispatch is the number of free entries when both banks have one,
+and otherwise 1 when any entry is free and 0 when none is. ``used`` is
+always the number of valid entries. A queue with free entries in one bank
+alone takes one micro-op a cycle, which dispatch sees as a queue with one
+free entry.
+
+.. list-table:: Occupancy reported to dispatch, registered at the end of
+   each cycle
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Free entries
+     - ``used``
+     - ``free``
+   * - In both banks
+     - valid entries
+     - free entries
+   * - In one bank alone
+     - valid entries
+     - 1
+   * - None
+     - depth
+     - 0
+
 Issue queue kills
 -----------------
 

@@ -14,12 +14,12 @@ module dgf_issue_queue_chk
     input logic [             3:0] used,
     input logic [             3:0] free,
 
-    input logic [DEPTH-1:0]            valid_q,
-    input logic [DEPTH-1:0]            issued_q,
-    input logic [DEPTH-1:0][DEPTH-1:0] older_q,
-    input uop_t       [DEPTH-1:0]           uop_q,
-    input src_state_t [DEPTH-1:0][SRCS-1:0] src_q,
-    input cancel_t    [INT_CANCELS-1:0]     int_cancel,
+    input logic       [      DEPTH-1:0]            valid_q,
+    input logic       [      DEPTH-1:0]            issued_q,
+    input logic       [      DEPTH-1:0][DEPTH-1:0] older_q,
+    input uop_t       [      DEPTH-1:0]            uop_q,
+    input src_state_t [      DEPTH-1:0][ SRCS-1:0] src_q,
+    input cancel_t    [INT_CANCELS-1:0]            int_cancel,
 
     input logic [SELECTS-1:0]                    select_valid,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
@@ -27,11 +27,25 @@ module dgf_issue_queue_chk
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index
 );
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(used) + 32'(free) == DEPTH && 32'(used) == $countones(
+  // even entries form one bank and odd entries the other, and two writes need one of each
+  logic [DEPTH-1:0] even_entries;
+  logic [1:0] bank_has_free;
+  int expected_free;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) even_entries[i] = (i % 2) == 0;
+    bank_has_free[0] = |(~valid_q & even_entries);
+    bank_has_free[1] = |(~valid_q & ~even_entries);
+    expected_free = DEPTH - $countones(valid_q);
+    if (!(&bank_has_free)) expected_free = int'(expected_free != 0);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(used) == $countones(
       valid_q
-  ))
+  ) && 32'(free) == expected_free)
   else $error("%m: used %0d and free %0d disagree with the entries", used, free);
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid[1] |-> write_valid[0])
+  else $error("%m: write port 1 used alone");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(write_valid)) <= 32'(free))
   else $error("%m: write into a full queue");
@@ -71,12 +85,16 @@ module dgf_issue_queue_chk
   for (genvar i = 0; i < DEPTH; i++) begin : g_cancel_entry
     for (genvar s = 0; s < SRCS; s++) begin : g_cancel_source
       for (genvar c = 1; c < INT_CANCELS; c++) begin : g_cancel
-        assert property (@(posedge clk) disable iff (!rst_n)
-            valid_q[i] && !src_fp(uop_q[i], s) && int_cancel[c].valid && src_q[i][s].ready &&
-            src_q[i][s].age == AGE_EX && src_q[i][s].port == PORT_W'(c - 1) |->
-            int_cancel[c].pdst == src_preg(uop_q[i], s))
-        else $error("%m: lane cancel %0d would clear entry %0d source %0d of another register",
-                    c, i, s);
+        assert property (@(posedge clk) disable iff (!rst_n) valid_q[i] && !src_fp(
+            uop_q[i], s
+        ) && int_cancel[c].valid && src_q[i][s].ready && src_q[i][s].age == AGE_EX &&
+            src_q[i][s].port == PORT_W'(c - 1) |-> int_cancel[c].pdst == src_preg(
+            uop_q[i], s
+        ))
+        else
+          $error(
+              "%m: lane cancel %0d would clear entry %0d source %0d of another register", c, i, s
+          );
       end
     end
   end

@@ -61,26 +61,33 @@ module dgf_issue_queue
 
   typedef logic [DEPTH-1:0] entry_mask_t;
 
-  logic        [       DEPTH-1:0]            valid_q;
-  logic        [       DEPTH-1:0]            issued_q;
-  uop_t        [       DEPTH-1:0]            uop_q;
-  src_state_t  [       DEPTH-1:0][ SRCS-1:0] src_q;
-  entry_mask_t [       DEPTH-1:0]            older_q;
-  uop_t        [       DEPTH-1:0]            payload_q;
-  brmask_t     [       DEPTH-1:0]            brmask_q;
-  logic        [       DEPTH-1:0]            entry_write;
-  uop_t        [       DEPTH-1:0]            entry_data;
+  logic        [DEPTH-1:0]           valid_q;
+  logic        [DEPTH-1:0]           issued_q;
+  uop_t        [DEPTH-1:0]           uop_q;
+  src_state_t  [DEPTH-1:0][SRCS-1:0] src_q;
+  entry_mask_t [DEPTH-1:0]           older_q;
+  uop_t        [DEPTH-1:0]           payload_q;
+  brmask_t     [DEPTH-1:0]           brmask_q;
+  logic        [DEPTH-1:0]           entry_write;
+  uop_t        [DEPTH-1:0]           entry_data;
 
-  logic        [       DEPTH-1:0]            valid_d;
-  logic        [       DEPTH-1:0]            issued_d;
-  uop_t        [       DEPTH-1:0]            uop_d;
-  src_state_t  [       DEPTH-1:0][ SRCS-1:0] src_d;
-  entry_mask_t [       DEPTH-1:0]            older_d;
+  logic        [DEPTH-1:0]           valid_d;
+  logic        [DEPTH-1:0]           issued_d;
+  uop_t        [DEPTH-1:0]           uop_d;
+  src_state_t  [DEPTH-1:0][SRCS-1:0] src_d;
+  entry_mask_t [DEPTH-1:0]           older_d;
 
-  logic        [       DEPTH-1:0]            kill;
-  logic        [QUEUE_WRITES-1:0]            write_kill;
-  logic        [QUEUE_WRITES-1:0][DEPTH-1:0] write_onehot;
-  logic        [QUEUE_WRITES-1:0]            write_found;
+  logic        [DEPTH-1:0]           kill;
+
+  // even entries form bank 0 and odd entries bank 1; each write port feeds one bank
+  localparam int Banks = 2;
+  logic                              swap_q;
+  logic        [Banks-1:0]           bank_valid;
+  uop_t        [Banks-1:0]           bank_uop;
+  logic        [Banks-1:0]           bank_kill;
+  logic        [Banks-1:0]           bank_younger;
+  entry_mask_t [Banks-1:0]           bank_onehot;
+  src_state_t  [Banks-1:0][SRCS-1:0] bank_src;
 
   // fields the pipe never reads are dropped so their flops go away
   localparam int PcHashLow = 2;
@@ -182,25 +189,27 @@ module dgf_issue_queue
     for (int i = 0; i < DEPTH; i++) begin
       kill[i] = valid_q[i] && (flush.valid || |(uop_q[i].brmask & kill_mask));
     end
-    for (int w = 0; w < QUEUE_WRITES; w++) begin
-      write_kill[w] = flush.valid || |(write_uop[w].brmask & kill_mask);
+    for (int b = 0; b < Banks; b++) begin
+      bank_kill[b] = flush.valid || |(bank_uop[b].brmask & kill_mask);
     end
   end
 
-  // entries for this cycle's writes
+  // Port 0 writes bank 0 and port 1 bank 1, or the reverse when swap_q is set. The swap is
+  // chosen a cycle ahead, so a lone write goes to the bank with more free entries.
   always_comb begin
-    entry_mask_t taken;
-    taken = valid_q;
-    for (int w = 0; w < QUEUE_WRITES; w++) begin
-      write_onehot[w] = '0;
-      write_found[w]  = 1'b0;
-      for (int i = 0; i < DEPTH; i++) begin
-        if (!taken[i] && !write_found[w]) begin
-          write_onehot[w][i] = 1'b1;
-          write_found[w] = 1'b1;
+    for (int b = 0; b < Banks; b++) begin
+      logic found;
+      bank_valid[b] = write_valid[b^int'(swap_q)];
+      bank_uop[b] = write_uop[b^int'(swap_q)];
+      bank_younger[b] = (b ^ int'(swap_q)) == 1 && write_valid[0];
+      bank_onehot[b] = '0;
+      found = 1'b0;
+      for (int i = b; i < DEPTH; i += Banks) begin
+        if (!valid_q[i] && !found) begin
+          bank_onehot[b][i] = 1'b1;
+          found = 1'b1;
         end
       end
-      if (write_valid[w]) taken = taken | write_onehot[w];
     end
   end
 
@@ -241,6 +250,33 @@ module dgf_issue_queue
     return hit;
   endfunction
 
+  // source state of each bank's new entry
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      uop_t u;
+      u = trim(bank_uop[b]);
+      for (int s = 0; s < SRCS; s++) begin
+        src_state_t st;
+        logic ready_in;
+        case (s)
+          0: ready_in = bank_uop[b].psrc1_ready;
+          1: ready_in = bank_uop[b].psrc2_ready;
+          default: ready_in = bank_uop[b].psrc3_ready;
+        endcase
+        st = '{ready: 1'b1, age: AGE_FILE, port: '0};
+        if (src_needed(u, s)) begin
+          logic dropped;
+          st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
+          st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last, fp_wake_last);
+          dropped = cancelled(st, AGE_RF2, src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel);
+          st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
+          if (dropped) st.ready = 1'b0;
+        end
+        bank_src[b][s] = st;
+      end
+    end
+  end
+
   always_comb begin
     valid_d  = valid_q;
     issued_d = issued_q;
@@ -253,13 +289,13 @@ module dgf_issue_queue
       uop_d[i].brmask = clear_tag(uop_q[i].brmask, branch.valid, branch.tag);
       for (int s = 0; s < SRCS; s++) begin
         src_state_t st;
+        preg_t preg;
+        logic is_fp;
         st = src_q[i][s];
+        preg = src_preg(uop_q[i], s);
+        is_fp = src_fp(uop_q[i], s);
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
-          preg_t preg;
-          logic  is_fp;
-          preg = src_preg(uop_q[i], s);
-          is_fp = src_fp(uop_q[i], s);
           st = wake_src(st, preg, is_fp, AGE_EX, int_wake, fp_wake);
           if (cancelled(src_q[i][s], AGE_EX, preg, is_fp, int_cancel, fp_cancel)) st.ready = 1'b0;
         end
@@ -275,43 +311,19 @@ module dgf_issue_queue
       if (release_valid[l]) valid_d[release_index[l][IndexW-1:0]] = 1'b0;
     end
 
-    // new entries
-    for (int w = 0; w < QUEUE_WRITES; w++) begin
-      if (write_valid[w]) begin
-        for (int i = 0; i < DEPTH; i++) begin
-          if (write_onehot[w][i]) begin
-            uop_t u;
-            u = trim(write_uop[w]);
-            u.brmask = clear_tag(u.brmask, branch.valid, branch.tag);
-            valid_d[i] = !write_kill[w];
-            issued_d[i] = 1'b0;
-            uop_d[i] = u;
-            older_d[i] = valid_q;
-            if (w == 1 && write_valid[0]) older_d[i] = older_d[i] | write_onehot[0];
-            for (int j = 0; j < DEPTH; j++) older_d[j][i] = 1'b0;
-            for (int s = 0; s < SRCS; s++) begin
-              src_state_t st;
-              logic ready_in;
-              case (s)
-                0: ready_in = write_uop[w].psrc1_ready;
-                1: ready_in = write_uop[w].psrc2_ready;
-                default: ready_in = write_uop[w].psrc3_ready;
-              endcase
-              st = '{ready: 1'b1, age: AGE_FILE, port: '0};
-              if (src_needed(u, s)) begin
-                logic dropped;
-                st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
-                st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last,
-                              fp_wake_last);
-                dropped =
-                    cancelled(st, AGE_RF2, src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel);
-                st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
-                if (dropped) st.ready = 1'b0;
-              end
-              src_d[i][s] = st;
-            end
-          end
-        end
+    // new entries, which are younger than every entry that stays
+    for (int i = 0; i < DEPTH; i++) begin
+      if (entry_write[i]) begin
+        for (int j = 0; j < DEPTH; j++) older_d[j][i] = 1'b0;
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      if (entry_write[i]) begin
+        valid_d[i] = !bank_kill[i%Banks];
+        issued_d[i] = 1'b0;
+        uop_d[i].brmask = clear_tag(bank_uop[i%Banks].brmask, branch.valid, branch.tag);
+        older_d[i] = valid_q | (bank_younger[i%Banks] ? bank_onehot[(i+1)%Banks] : '0);
+        src_d[i] = bank_src[i%Banks];
       end
     end
 
@@ -409,18 +421,32 @@ module dgf_issue_queue
     end
   end
 
-  // occupancy: the entries that stay, then the writes, whose valid bits come late
+  // occupancy: the entries that stay, then the writes, whose valid bits come late. Two writes
+  // need a free entry in each bank, so free counts one entry alone when a bank is full.
   logic [CountW-1:0] count_d;
+  logic [CountW-1:0] free_d;
+  logic [Banks-1:0][CountW-1:0] bank_free_d;
   always_comb begin
     entry_mask_t staying;
+    entry_mask_t taken;
     staying = valid_q & ~kill;
     for (int l = 0; l < SELECTS; l++) begin
       if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
     end
+    taken = staying;
+    for (int b = 0; b < Banks; b++) begin
+      if (bank_valid[b] && !bank_kill[b]) taken = taken | bank_onehot[b];
+    end
 
     count_d = '0;
-    for (int w = 0; w < QUEUE_WRITES; w++) count_d += CountW'(write_valid[w] && !write_kill[w]);
-    for (int i = 0; i < DEPTH; i++) count_d += CountW'(staying[i]);
+    bank_free_d = '0;
+    for (int b = 0; b < Banks; b++) count_d += CountW'(bank_valid[b] && !bank_kill[b]);
+    for (int i = 0; i < DEPTH; i++) begin
+      count_d += CountW'(staying[i]);
+      bank_free_d[i%Banks] += CountW'(!taken[i]);
+    end
+    free_d = CountW'(DEPTH) - count_d;
+    if (bank_free_d[0] == '0 || bank_free_d[1] == '0) free_d = CountW'(free_d != '0);
   end
 
   always_ff @(posedge clk) begin
@@ -429,11 +455,13 @@ module dgf_issue_queue
       issued_q <= '0;
       used     <= '0;
       free     <= CountW'(DEPTH);
+      swap_q   <= 1'b0;
     end else begin
       valid_q  <= valid_d;
       issued_q <= issued_d;
       used     <= count_d;
-      free     <= CountW'(DEPTH) - count_d;
+      free     <= free_d;
+      swap_q   <= bank_free_d[1] > bank_free_d[0];
     end
   end
 
@@ -443,13 +471,11 @@ module dgf_issue_queue
     for (int i = 0; i < DEPTH; i++) brmask_q[i] <= uop_d[i].brmask;
   end
 
-  // the payload changes only when an entry is written, so each entry is
-  // clocked only then
+  // the payload changes only when an entry is written, so each entry is clocked only then
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      entry_write[i] = (write_valid[0] && write_onehot[0][i]) ||
-          (write_valid[1] && write_onehot[1][i]);
-      entry_data[i] = trim((write_valid[1] && write_onehot[1][i]) ? write_uop[1] : write_uop[0]);
+      entry_write[i] = bank_valid[i%Banks] && bank_onehot[i%Banks][i];
+      entry_data[i] = trim(bank_uop[i%Banks]);
       uop_q[i] = payload_q[i];
       uop_q[i].brmask = brmask_q[i];
     end
