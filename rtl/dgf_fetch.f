@@ -9,6 +9,7 @@ rtl/if/dgf_event_if.sv
 rtl/common/dgf_ram_macro_pkg.sv
 rtl/common/dgf_ram_1r1w_macro.sv
 rtl/common/dgf_ram_1r1w.sv
+rtl/common/dgf_clock_gate.sv
 rtl/fetch/dgf_fetch_pkg.sv
 rtl/fetch/dgf_fetch_arrays.sv
 rtl/fetch/dgf_fetch_ras.sv

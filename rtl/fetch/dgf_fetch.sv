@@ -73,7 +73,8 @@ module dgf_fetch
   hist_t mispredict_hist;
   hist_t committed_hist;
 
-  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle
+  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle; each
+  // record's flops are clocked only when it is allocated
   hist_t record_hist[BRQ_DEPTH];
   logic [1:0] record_end[BRQ_DEPTH];
 
@@ -279,11 +280,25 @@ module dgf_fetch
 
   assign repair_record = read_record;
 
-  always_ff @(posedge clk) begin
-    if (record_allocate) begin
-      record_hist[allocate_index] <= allocate_record.hist;
-      record_end[allocate_index]  <= allocate_record.offset[1:0];
+  for (genvar r = 0; r < BRQ_DEPTH; r++) begin : g_record
+    logic record_clk;
+    hist_t hist;
+    logic [1:0] end_bits;
+
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (record_allocate && (allocate_index == brq_idx_t'(r))),
+        .test_enable(1'b0),
+        .gated_clk  (record_clk)
+    );
+
+    always_ff @(posedge record_clk) begin
+      hist     <= allocate_record.hist;
+      end_bits <= allocate_record.offset[1:0];
     end
+
+    assign record_hist[r] = hist;
+    assign record_end[r]  = end_bits;
   end
 
   assign mispredict_hist = branch.taken ? push_history(
@@ -410,14 +425,21 @@ module dgf_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (p0_launch) begin
-      p1_pc       <= p0_pc;
-      p1_gated    <= p0_gated;
-      p1_prealloc <= p0_prealloc;
-      p1_slot     <= redirect_slot[FTQ_IDX_W-1:0];
-      p1_lookup   <= p0_lookup;
-    end
+  logic p1_clk;
+
+  dgf_clock_gate u_p1_gate (
+      .clk        (clk),
+      .enable     (p0_launch),
+      .test_enable(1'b0),
+      .gated_clk  (p1_clk)
+  );
+
+  always_ff @(posedge p1_clk) begin
+    p1_pc       <= p0_pc;
+    p1_gated    <= p0_gated;
+    p1_prealloc <= p0_prealloc;
+    p1_slot     <= redirect_slot[FTQ_IDX_W-1:0];
+    p1_lookup   <= p0_lookup;
   end
 
   always_comb begin
@@ -547,19 +569,33 @@ module dgf_fetch
       p2_hit      <= p1_hit && !stub_next;
       p2_straddle <= p1_straddle && !stub_next;
     end
+  end
+
+  // the stub registers load in few cycles and are clocked only then
+  logic stub_clk;
+
+  dgf_clock_gate u_stub_gate (
+      .clk        (clk),
+      .enable     (stub_next),
+      .test_enable(1'b0),
+      .gated_clk  (stub_clk)
+  );
+
+  always_ff @(posedge clk) begin
     if (p1_valid) begin
       p2_block      <= p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
       p2_exit       <= p1_exit;
       p2_kind       <= p1_kind;
       p2_btb_target <= p1_target;
     end
-    // the stub keeps its own target and queue state off the p1 to p2 path
-    if (stub_next) begin
-      stub_target      <= p2_target;
-      stub_hist        <= hist_q;
-      stub_ras_pointer <= ras_pointer;
-      stub_ras_top     <= ras_top;
-    end
+  end
+
+  // the stub keeps its own target and queue state off the p1 to p2 path
+  always_ff @(posedge stub_clk) begin
+    stub_target      <= p2_target;
+    stub_hist        <= hist_q;
+    stub_ras_pointer <= ras_pointer;
+    stub_ras_top     <= ras_top;
   end
 
   // target of the exit
@@ -638,31 +674,101 @@ module dgf_fetch
     end
   end
 
-  // entry writes: the address when the block is allocated, the prediction from p2
+  // entry writes: the address when the block is allocated, the prediction from p2. Each half of
+  // an entry is clocked only in the cycle that writes it, and the data is shared by every entry.
+  logic address_write;
+  ftq_idx_t address_slot;
+  logic address_invalid;
+  target_t address_pc;
+  logic prediction_taken;
+  offset_t prediction_offset;
+  target_t prediction_target;
+  hist_t prediction_hist;
+  logic [RAS_IDX_W-1:0] prediction_ras_pointer;
+  target_t prediction_ras_top;
+  logic [FTQ_DEPTH-1:0] pred_valid_q;
+
+  always_comb begin
+    // p1 is empty only when the launch after the block failed, which leaves next_pc_q on the stub
+    address_write = any_redirect || p1_allocate || stub_allocate;
+    address_slot  = any_redirect ? redirect_slot[FTQ_IDX_W-1:0] : tail[FTQ_IDX_W-1:0];
+    if (any_redirect) begin
+      address_invalid = redirect_pc.invalid;
+      address_pc      = redirect_pc.addr[VADDR_W-1:1];
+    end else if (p1_allocate) begin
+      address_invalid = p1_pc.invalid;
+      address_pc      = p1_pc.addr[VADDR_W-1:1];
+    end else begin
+      address_invalid = next_pc_q.invalid;
+      address_pc      = next_pc_q.addr[VADDR_W-1:1];
+    end
+
+    prediction_taken       = p2_exit_taken;
+    prediction_offset      = p2_stub ? '0 : p2_exit;
+    prediction_target      = p2_stub ? stub_target : p2_target;
+    prediction_hist        = p2_stub ? stub_hist : hist_q;
+    prediction_ras_pointer = p2_stub ? stub_ras_pointer : ras_pointer;
+    prediction_ras_top     = p2_stub ? stub_ras_top : ras_top;
+  end
+
   always_ff @(posedge clk) begin
     if (any_redirect) begin
-      entries[redirect_slot[FTQ_IDX_W-1:0]].pc_invalid <= redirect_pc.invalid;
-      entries[redirect_slot[FTQ_IDX_W-1:0]].pc         <= redirect_pc.addr[VADDR_W-1:1];
-      entries[redirect_slot[FTQ_IDX_W-1:0]].pred_valid <= 1'b0;
-    end else begin
-      if (p1_allocate) begin
-        entries[tail[FTQ_IDX_W-1:0]].pc_invalid <= p1_pc.invalid;
-        entries[tail[FTQ_IDX_W-1:0]].pc         <= p1_pc.addr[VADDR_W-1:1];
-      end
-      // p1 is empty only when the launch after the block failed, which leaves next_pc_q on the stub
-      if (stub_allocate) begin
-        entries[tail[FTQ_IDX_W-1:0]].pc_invalid <= next_pc_q.invalid;
-        entries[tail[FTQ_IDX_W-1:0]].pc         <= next_pc_q.addr[VADDR_W-1:1];
-      end
-      if (p2_live) begin
-        entries[p2_slot].pred_valid  <= 1'b1;
-        entries[p2_slot].pred_taken  <= p2_exit_taken;
-        entries[p2_slot].pred_offset <= p2_stub ? '0 : p2_exit;
-        entries[p2_slot].pred_target <= p2_stub ? stub_target : p2_target;
-        entries[p2_slot].hist        <= p2_stub ? stub_hist : hist_q;
-        entries[p2_slot].ras_pointer <= p2_stub ? stub_ras_pointer : ras_pointer;
-        entries[p2_slot].ras_top     <= p2_stub ? stub_ras_top : ras_top;
-      end
+      pred_valid_q[redirect_slot[FTQ_IDX_W-1:0]] <= 1'b0;
+    end else if (p2_live) begin
+      pred_valid_q[p2_slot] <= 1'b1;
+    end
+  end
+
+  for (genvar i = 0; i < FTQ_DEPTH; i++) begin : g_entry
+    logic address_clk;
+    logic prediction_clk;
+    logic pc_invalid;
+    target_t pc;
+    logic pred_taken;
+    offset_t pred_offset;
+    target_t pred_target;
+    hist_t hist;
+    logic [RAS_IDX_W-1:0] entry_ras_pointer;
+    target_t entry_ras_top;
+
+    dgf_clock_gate u_address_gate (
+        .clk        (clk),
+        .enable     (address_write && (address_slot == ftq_idx_t'(i))),
+        .test_enable(1'b0),
+        .gated_clk  (address_clk)
+    );
+
+    dgf_clock_gate u_prediction_gate (
+        .clk        (clk),
+        .enable     (p2_live && (p2_slot == ftq_idx_t'(i))),
+        .test_enable(1'b0),
+        .gated_clk  (prediction_clk)
+    );
+
+    always_ff @(posedge address_clk) begin
+      pc_invalid <= address_invalid;
+      pc         <= address_pc;
+    end
+
+    always_ff @(posedge prediction_clk) begin
+      pred_taken        <= prediction_taken;
+      pred_offset       <= prediction_offset;
+      pred_target       <= prediction_target;
+      hist              <= prediction_hist;
+      entry_ras_pointer <= prediction_ras_pointer;
+      entry_ras_top     <= prediction_ras_top;
+    end
+
+    always_comb begin
+      entries[i].pc_invalid  = pc_invalid;
+      entries[i].pc          = pc;
+      entries[i].pred_valid  = pred_valid_q[i];
+      entries[i].pred_taken  = pred_taken;
+      entries[i].pred_offset = pred_offset;
+      entries[i].pred_target = pred_target;
+      entries[i].hist        = hist;
+      entries[i].ras_pointer = entry_ras_pointer;
+      entries[i].ras_top     = entry_ras_top;
     end
   end
 
@@ -783,10 +889,34 @@ module dgf_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (train_grant) begin
-      w_item <= t_item;
-    end
+  logic t_clk;
+  logic w_clk;
+  logic fix_clk;
+
+  dgf_clock_gate u_t_gate (
+      .clk        (clk),
+      .enable     (train_data_valid || fix_load),
+      .test_enable(1'b0),
+      .gated_clk  (t_clk)
+  );
+
+  dgf_clock_gate u_w_gate (
+      .clk        (clk),
+      .enable     (train_grant),
+      .test_enable(1'b0),
+      .gated_clk  (w_clk)
+  );
+
+  dgf_clock_gate u_fix_gate (
+      .clk        (clk),
+      .enable     (fix_take),
+      .test_enable(1'b0),
+      .gated_clk  (fix_clk)
+  );
+
+  always_ff @(posedge w_clk) w_item <= t_item;
+
+  always_ff @(posedge t_clk) begin
     if (train_data_valid) begin
       t_item.from_decode <= 1'b0;
       t_item.remove <= 1'b0;
@@ -812,14 +942,12 @@ module dgf_fetch
   end
 
   // btb fix after a decode redirect
-  always_ff @(posedge clk) begin
-    if (fix_take) begin
-      fix_remove <= !predict.redirect_taken;
-      fix_call   <= predict.redirect_call;
-      fix_straddle <= predict.redirect_straddle;
-      fix_end    <= decode_end;
-      fix_target <= predict.redirect_pc.addr[VADDR_W-1:1];
-    end
+  always_ff @(posedge fix_clk) begin
+    fix_remove   <= !predict.redirect_taken;
+    fix_call     <= predict.redirect_call;
+    fix_straddle <= predict.redirect_straddle;
+    fix_end      <= decode_end;
+    fix_target   <= predict.redirect_pc.addr[VADDR_W-1:1];
   end
 
   dgf_fetch_train u_train (

@@ -44,10 +44,20 @@ module dgf_fetch_filter
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (insert && !remove && !(|update_match)) begin
-      tags[victim] <= update_block[FILTER_TAG_W-1:0];
-    end
+  // each tag is clocked only when it is replaced
+  for (genvar e = 0; e < FILTER_ENTRIES; e++) begin : g_tag
+    logic tag_clk;
+    logic [FILTER_TAG_W-1:0] tag;
+
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (insert && !remove && !(|update_match) && (victim == IndexWidth'(e))),
+        .test_enable(1'b0),
+        .gated_clk  (tag_clk)
+    );
+
+    always_ff @(posedge tag_clk) tag <= update_block[FILTER_TAG_W-1:0];
+    assign tags[e] = tag;
   end
 
 endmodule

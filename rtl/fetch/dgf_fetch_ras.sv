@@ -38,17 +38,34 @@ module dgf_fetch_ras
     end
   end
 
-  // the reset walk clears every entry, because a return predicted from an empty stack feeds the
-  // next fetch address
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      entries[clear_index] <= '0;
-    end else if (repair) begin
-      entries[repair_pointer] <= repair_top;
-      if (repair_push) entries[repair_pointer+1'b1] <= repair_link;
-    end else if (push) begin
-      entries[pointer+1'b1] <= push_target;
+  // The reset walk clears every entry, because a return predicted from an empty stack feeds the
+  // next fetch address. Each entry is clocked only when it is written.
+  target_t shared_data;
+  assign shared_data = clear ? '0 : repair ? repair_link : push_target;
+
+  for (genvar e = 0; e < RAS_DEPTH; e++) begin : g_entry
+    logic write;
+    logic top_write;
+    logic entry_clk;
+
+    always_comb begin
+      top_write = !clear && repair && (repair_pointer == RAS_IDX_W'(e));
+      if (clear) write = clear_index == RAS_IDX_W'(e);
+      else if (repair)
+        write = top_write || (repair_push && (repair_pointer + 1'b1 == RAS_IDX_W'(e)));
+      else write = push && (pointer + 1'b1 == RAS_IDX_W'(e));
     end
+
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (write),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
+    );
+
+    target_t value;
+    always_ff @(posedge entry_clk) value <= top_write ? repair_top : shared_data;
+    assign entries[e] = value;
   end
 
 endmodule
