@@ -13,6 +13,7 @@ rtl/if/dgf_trace_if.sv
 rtl/common/dgf_ram_macro_pkg.sv
 rtl/common/dgf_ram_1r1w_macro.sv
 rtl/common/dgf_ram_1r1w.sv
+rtl/common/dgf_clock_gate.sv
 rtl/common/dgf_sync.sv
 rtl/rob/dgf_rob_pkg.sv
 rtl/rob/dgf_rob_array.sv

@@ -76,7 +76,39 @@ module dgf_ram_1r1w
     assign padded_read_data = row_read_data[last_read_row];
     assign read_data        = padded_read_data[WIDTH-1:0];
 
-  end else begin : g_flops
+  end else if (DEPTH * WIDTH <= FlopLimitBits) begin : g_flops
+    // each word and the read register are clocked only when they load, which saves a hold
+    // multiplexer in front of every bit
+    logic [WIDTH-1:0] words[DEPTH];
+    logic read_clk;
+
+    for (genvar w = 0; w < DEPTH; w++) begin : g_word
+      logic word_clk;
+      logic [WIDTH-1:0] word;
+
+      dgf_clock_gate u_gate (
+          .clk        (clk),
+          .enable     (write_en && (write_addr == AddrWidth'(w))),
+          .test_enable(1'b0),
+          .gated_clk  (word_clk)
+      );
+
+      always_ff @(posedge word_clk) word <= write_data;
+      assign words[w] = word;
+    end
+
+    dgf_clock_gate u_read_gate (
+        .clk        (clk),
+        .enable     (read_en),
+        .test_enable(1'b0),
+        .gated_clk  (read_clk)
+    );
+
+    always_ff @(posedge read_clk) read_data <= words[read_addr];
+
+  end else begin : g_model
+    // a large array stands in for its macros in simulation, where a gate per word would only
+    // slow the simulator down
     logic [WIDTH-1:0] words[DEPTH];
 
     always_ff @(posedge clk) begin
