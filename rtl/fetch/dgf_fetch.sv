@@ -203,6 +203,7 @@ module dgf_fetch
   logic fix_remove;
   logic fix_call;
   logic fix_straddle;
+  target_t fix_link;
   target_t fix_end;
   target_t fix_target;
   logic a_issued;
@@ -941,12 +942,15 @@ module dgf_fetch
     end
   end
 
-  // btb fix after a decode redirect
+  // btb fix after a decode redirect. The jump's end is found from the registered link, which keeps
+  // the subtraction off the path from decode.
+  assign fix_end = fix_link - target_t'({fix_straddle, !fix_straddle});
+
   always_ff @(posedge fix_clk) begin
     fix_remove   <= !predict.redirect_taken;
     fix_call     <= predict.redirect_call;
     fix_straddle <= predict.redirect_straddle;
-    fix_end      <= decode_end;
+    fix_link     <= predict.redirect_link.addr[VADDR_W-1:1];
     fix_target   <= predict.redirect_pc.addr[VADDR_W-1:1];
   end
 
