@@ -115,12 +115,9 @@ free entry of each bank. Port 0 writes the even bank unless the odd bank had
 more free entries at the end of the cycle before, in which case the ports
 trade banks. A lone write therefore goes to the bank with more room.
 
-Two writes need a free entry in each bank. The ``free`` count that a queue
-reports to dispatch is the number of free entries when both banks have one,
-and otherwise 1 when any entry is free and 0 when none is. ``used`` is
-always the number of valid entries. A queue with free entries in one bank
-alone takes one micro-op a cycle, which dispatch sees as a queue with one
-free entry.
+Two writes need a free entry in each bank, so a queue whose free entries
+all lie in one bank reports one free entry to dispatch and takes one
+micro-op a cycle.
 
 .. list-table:: Occupancy reported to dispatch, registered at the end of
    each cycle
