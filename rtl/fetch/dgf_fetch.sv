@@ -73,8 +73,7 @@ module dgf_fetch
   hist_t mispredict_hist;
   hist_t committed_hist;
 
-  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle; each
-  // record's flops are clocked only when it is allocated
+  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle
   hist_t record_hist[BRQ_DEPTH];
   logic [1:0] record_end[BRQ_DEPTH];
 

@@ -79,7 +79,7 @@ module dgf_issue_queue
 
   logic        [DEPTH-1:0]           kill;
 
-  // even entries form bank 0 and odd entries bank 1; each write port feeds one bank
+  // write banks: even entries and odd entries
   localparam int Banks = 2;
   logic                              swap_q;
   logic        [Banks-1:0]           bank_valid;
