@@ -230,8 +230,8 @@ Split stores
 ------------
 
 The Murphi model of split stores (``model/dgf_lsu_split.m``) checks a
-split of misaligned accesses in the LD and ST pipes, which the RTL does
-not have yet, and found four cases. Each is a counterexample of the model
+split of misaligned accesses in the LD and ST pipes and found four
+cases. Each is a counterexample of the model
 with the rule below removed.
 
 .. list-table::

@@ -99,8 +99,8 @@ Violations
 ~~~~~~~~~~
 
 Every STA that completes searches the load queue as stated above. This
-includes the STA of SC and of AMOs, and the second pass of a split store,
-which searches both doublewords. A load matches when any byte it read,
+includes the STA of SC and of AMOs, and the pass that makes the address
+of a split store known, which searches both doublewords. A load matches when any byte it read,
 from the cache or forwarded, is written by the store. The page number is
 not compared, so a match in another page costs a refetch but is never
 missed. The oldest matching load is marked and completes with the replay
@@ -160,12 +160,161 @@ a cycle, the event is pulsed in the following cycles, once a cycle.
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
 
-A load or store to main memory that crosses a doubleword waits until it
-is the oldest macro-op and then runs as two passes, the lower doubleword
-first. Each half is translated and checked on its own. A fault in either
-half of a store faults the whole store before any byte becomes drainable,
-and ``xtval`` holds the lowest address of the half that failed. A
-misaligned access to an I/O region takes an access fault.
+A load or store to main memory that crosses a doubleword is split into two
+halves, the lower doubleword (LO) and the upper one (HI). Both halves run in
+the LD or ST pipe as soon as they are ready, whether the access crosses a
+line or a page, and neither waits for the ROB head except to set a D bit.
+An access inside one doubleword is not split. A misaligned access to an I/O
+region takes an access fault, and so does a split access with either half
+in an I/O region.
+
+A half that has finished keeps its result until the access completes or is
+killed: a split load keeps its LO doubleword in a split buffer, and a store
+that crosses a page keeps the translation or fault of its upper page in an
+upper-page register. A half that stops is repeated alone, and the other
+half is never repeated because of it.
+
+.. list-table:: State of split accesses
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - State
+     - Bits
+     - Contents
+   * - ``phase``, each load-queue entry
+     - 1
+     - The LO doubleword of the load is held in a split buffer.
+   * - Split buffer, two in the LD pipe
+     - 1 + 7 + 64
+     - Valid bit, owner's load-queue ID with its wrap bit, and the LO
+       doubleword with the forwarded bytes merged in.
+   * - ``page_held``, ``page_slot``, each store-queue entry
+     - 2
+     - The store owns an upper-page register, and which one.
+   * - ``half_landed``, each store-queue entry
+     - 1
+     - The drain has landed the LO write of a split store.
+   * - Upper-page register, two in the store queue
+     - 1 + 5 + 28 + 3
+     - Valid bit, owner's store-queue index, physical page number of the
+       upper page, and its fault, page-fault and I/O flags.
+
+Split loads
+^^^^^^^^^^^
+
+A split load makes two passes through the LD pipe, LO and then HI. Each
+pass translates its own page, searches the store queue with its own lanes,
+forwards per byte and reads the cache as an aligned load does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Pass
+     - Runs
+     - Ends
+   * - LO
+     - As the issued pass, or as a replay with ``phase`` clear. It waits
+       for a named store as any load does. The wakeup that issue sent is
+       cancelled in DC2.
+     - In DC3 the merged doubleword is written into a free split buffer,
+       ``phase`` is set and the entry is ready at once. A LO pass that
+       stops leaves ``phase`` clear.
+   * - HI
+     - As a replay with ``phase`` set, which announces the wakeup of the
+       load's dependents.
+     - In DC3 its bytes are merged with the split buffer, the register is
+       written, the load completes and the buffer is freed. A HI pass
+       that stops sleeps with ``phase`` set and keeps the buffer.
+
+A LO pass takes a buffer in DC3 when both buffers are free, or when one is
+free and its load is the oldest in the load queue. Otherwise it keeps
+nothing, the entry is ready again with ``phase`` clear, and the replay
+select passes over it until a buffer is free for it. A buffer is freed
+when its load completes, with or without a fault, and when its load is
+killed or flushed.
+
+A fault of the LO pass completes the load at once, with ``xtval`` holding
+the access address. A fault of the HI pass completes it with ``xtval``
+holding the first byte of the upper page. The two halves of an access that
+does not cross a page share their translation, so only a LO fault occurs.
+
+A STA searches a split load in both doublewords. It matches the LO lanes
+from the DC1 cycle of the LO pass on and while ``phase`` is set, and the
+HI lanes from the DC1 cycle of the HI pass on. A mark set while ``phase``
+is set survives a stop of the HI pass, because the LO bytes are kept, and
+it is reported when the HI pass completes.
+
+Split stores
+^^^^^^^^^^^^
+
+A split store whose halves lie in one page makes one address pass. One
+DTLB lookup translates and checks both halves, because translation and PMP
+work on 4 KiB pages. The pass writes the physical address of the LO half,
+and the HI half is the next doubleword of the page.
+
+A split store that crosses a page makes its address passes in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Pass
+     - Action
+   * - first
+     - The issued pass computes the address, keeps the store-set order and
+       waits with ``STA_SPLIT`` without a DTLB lookup.
+   * - HI
+     - A retry translates the upper page. Its page number and any fault or
+       I/O flag are written into an upper-page register in SA2, and the
+       entry waits with ``STA_SPLIT`` again. Nothing becomes visible to
+       loads.
+   * - LO
+     - A retry translates the lower page and decides the fault of the
+       whole store. Without a fault it writes the lower physical address,
+       the address becomes known, and from then on the store-queue search,
+       forwarding, wakes and the load-queue search all see both halves.
+
+The HI pass takes a register in SA2 when both registers are free, or when
+one is free and its store is the oldest store whose address is unknown
+(the frontier). Otherwise it keeps nothing and repeats the HI pass. The
+retry select offers the HI pass of an entry only while a register is free
+for it, the LO pass at once, and a pass after a DTLB miss once no walk is
+pending. A half whose page needs its D bit set waits with ``STA_DIRTY``
+until the store is at the ROB head, and its retry then asks the DTLB for
+the D bit. A register is freed when the HI write of its store lands and
+when its store is killed or flushed.
+
+The faults of a split store are checked in this order, and the first one
+found is taken: the range of the full address, a page or access fault of
+the LO half, an I/O LO half, a fault of the HI half, an I/O HI half.
+``xtval`` holds the access address for the LO half and the first byte of
+the upper page for the HI half. A faulting store never makes its address
+known, so no byte of it is forwarded or drained.
+
+A split store drains as two writes, LO first, and is never merged with its
+neighbours. It stays matched by the store-queue search until the HI write
+has landed. A STA searches the load queue in both of its doublewords.
+
+Forward progress
+^^^^^^^^^^^^^^^^
+
+Because a finished half keeps its result, each half of the oldest access
+is served by the rules for aligned accesses. The DTLB keeps the answer to
+the oldest access's miss until that access uses it, and the D-cache serves
+the load at the ROB head in the end. A DTLB miss, a nack or a miss of the
+HI half therefore repeats the HI half alone.
+
+The oldest load in the load queue always finds a buffer. Every other load
+takes one only while both are free, so at most one buffer is held by a
+load that was not the oldest when it took it, and the oldest load keeps
+its own buffer until it completes. The loads that it may wait for are
+older stores and their producers, none of which needs a buffer.
+
+The frontier store always finds an upper-page register in the same way. A
+store younger than the frontier holds a register only if it took it while
+both were free, so at most one is held so. A register held by an older
+store is freed when that store drains, which needs no younger instruction.
 
 Store drain
 ~~~~~~~~~~~
@@ -797,9 +946,8 @@ The model checks that:
 Split-store model
 ~~~~~~~~~~~~~~~~~
 
-``dgf_lsu_split.m`` checks a split of misaligned accesses in the LD and
-ST pipes, without waiting for the ROB head, which the RTL does not have
-yet (a crossing access runs at the head as stated above). It runs a loop
+``dgf_lsu_split.m`` checks the split of misaligned accesses in the LD and
+ST pipes, without waiting for the ROB head. It runs a loop
 of three static instructions: a plain store to either of two doublewords
 (LO and HI) and a split store that writes both, in either order, then a
 load that reads LO, HI or both as a split load. Two doublewords are the
@@ -914,9 +1062,9 @@ needs a later instruction to end. It does not check that a trained pair
 stops violating after a clear of the ID table, nor any interval.
 
 The split-store model has one load, so two split loads never compete for
-the split buffer, and it leaves out the DTLB and its retries, byte masks
-within a doubleword, the drain pipeline and merging, and a HI pass that
-stops and repeats the LO pass.
+the split buffers, and it leaves out the DTLB and its retries, the
+upper-page registers, byte masks within a doubleword, and the drain
+pipeline and merging.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
