@@ -293,8 +293,12 @@ the upper page for the HI half. A faulting store never makes its address
 known, so no byte of it is forwarded or drained.
 
 A split store drains as two writes, LO first, and is never merged with its
-neighbours. It stays matched by the store-queue search until the HI write
-has landed. A STA searches the load queue in both of its doublewords.
+neighbours. Its LO bytes stay matched by the store-queue search until the
+LO write has landed, and its HI bytes until the HI write has landed. The
+HI write is sent only after the LO write has landed, because writes to
+two lines can land in either order. A younger store to the LO line can
+still land before the HI write. A STA searches
+the load queue in both of its doublewords.
 
 Forward progress
 ^^^^^^^^^^^^^^^^

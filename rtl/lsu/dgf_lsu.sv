@@ -165,6 +165,7 @@ module dgf_lsu
   lq_replay_t replay;
   logic replay_take;
   logic [2:0] pipe_valid;
+  logic [2:0] pipe_hi;
   logic [2:0][LQ_IDX_W-1:0] pipe_lq;
   logic [LQ_IDX_W-1:0] completing_lq;
   logic completing_marked;
@@ -199,15 +200,12 @@ module dgf_lsu
   sq_retry_t retry;
   logic retry_take;
   sq_sta_t sta_write;
-  logic split_hi_write;
-  logic [DW_W-1:0] split_hi_dw;
-  logic split_hi_fault;
-  exc_cause_e split_hi_cause;
-  logic split_hi_io;
-  logic split_hi_done;
-  logic split_hi_faulted;
-  exc_cause_e split_hi_fault_cause;
-  logic split_hi_is_io;
+  logic upper_fault;
+  logic upper_page_fault;
+  logic upper_io;
+  logic [LQ_DEPTH-1:0] split_allowed;
+  logic split_room;
+  logic split_free;
   logic std_valid;
   xlen_t std_data;
 
@@ -303,6 +301,7 @@ module dgf_lsu
   typedef struct packed {
     logic               valid;
     store_pass_e        pass;
+    logic               ask_dirty;
     sq_id_t             sq;
     logic [VADDR_W-1:0] vaddr;
     logic               bad;
@@ -409,12 +408,16 @@ module dgf_lsu
       .head_answer_lq   (head_lq),
       .replay           (replay),
       .replay_take      (replay_take),
+      .split_allowed    (split_allowed),
+      .split_room       (split_room),
+      .split_free       (split_free),
       .search_valid     (sta_search_valid),
       .search_key       (sta_key),
       .search_lanes     (sta_lanes),
       .search_hi_lanes  (sta_hi_lanes),
       .search_sq        (sa2.sq),
       .pipe_valid       (pipe_valid),
+      .pipe_hi          (pipe_hi),
       .pipe_lq          (pipe_lq),
       .mark_report      (mark_report),
       .mark_rob         (mark_rob),
@@ -425,84 +428,78 @@ module dgf_lsu
   );
 
   dgf_lsu_sq u_sq (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .alloc_valid         (lsq_alloc.st_valid),
-      .next_sq             (lsq_alloc.next_sq),
-      .sq_free             (lsq_alloc.sq_free),
-      .commit_store        (commit_store),
-      .head_valid          (commit.head_valid),
-      .head                (commit.head),
-      .kill_valid          (kill_valid),
-      .kill_sq             (branch.sq),
-      .flush               (flush.valid),
-      .sta                 (sta_write),
-      .std_valid           (std_valid),
-      .std_sq              (exec_std.uop.sq.idx),
-      .std_data            (std_data),
-      .std_rob             (exec_std.uop.rob),
-      .data_event          (data_event),
-      .data_event_sq       (data_event_sq),
-      .set_write           (store_name),
-      .sta_known           (sta_known),
-      .sta_known_sq        (sta_known_sq),
-      .pred_query          (pred_query),
-      .pred_named          (pred_named),
-      .pred_sq             (pred_sq),
-      .addr_known          (addr_known),
-      .restore_valid       (restore_valid),
-      .restore_set         (restore_set),
-      .restore_sq          (restore_sq),
-      .walk_pending        (walk_pending),
-      .retry_take          (retry_take),
-      .retry               (retry),
-      .split_hi_write      (split_hi_write),
-      .split_hi_owner      (sa1.sq.idx),
-      .split_hi_dw         (split_hi_dw),
-      .split_hi_fault      (split_hi_fault),
-      .split_hi_cause      (split_hi_cause),
-      .split_hi_io         (split_hi_io),
-      .split_hi_done       (split_hi_done),
-      .split_hi_faulted    (split_hi_faulted),
-      .split_hi_fault_cause(split_hi_fault_cause),
-      .split_hi_is_io      (split_hi_is_io),
-      .search_dw           (search_dw),
-      .search_lanes        (search_lanes),
-      .search_sq           (search_sq),
-      .search_match        (search_match),
-      .forward_match       (forward_match),
-      .forward_sq          (forward_sq),
-      .forward_lanes       (forward_lanes),
-      .forward_data        (forward_data),
-      .forward_std         (forward_std),
-      .forward_std_sq      (forward_std_sq),
-      .forward_atomic      (forward_atomic),
-      .forward_atomic_sq   (forward_atomic_sq),
-      .sq_head             (sq_head),
-      .frontier            (frontier),
-      .empty               (sq_empty),
-      .report_valid        (report_valid),
-      .report_rob          (report_rob),
-      .report_part         (report_part),
-      .report_taken        (report_taken),
-      .atomic              (atomic),
-      .atomic_take         (atomic_start),
-      .atomic_done         (atomic_done),
-      .atomic_sc_fail      (head_sc_fail),
-      .atomic_value        (atomic_value),
-      .store_valid         (dcache.store_valid),
-      .store_ready         (dcache.store_ready),
-      .store_paddr         (dcache.store_paddr),
-      .store_data          (dcache.store_data),
-      .store_mask          (dcache.store_mask),
-      .store_uncached      (dcache.store_uncached),
-      .store_id            (dcache.store_id),
-      .store_done          (dcache.store_done),
-      .store_done_id       (dcache.store_done_id),
-      .trace_valid         (trace.store_valid),
-      .trace_paddr         (trace.store_paddr),
-      .trace_data          (trace.store_data),
-      .trace_size          (trace.store_size)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .alloc_valid      (lsq_alloc.st_valid),
+      .next_sq          (lsq_alloc.next_sq),
+      .sq_free          (lsq_alloc.sq_free),
+      .commit_store     (commit_store),
+      .head_valid       (commit.head_valid),
+      .head             (commit.head),
+      .kill_valid       (kill_valid),
+      .kill_sq          (branch.sq),
+      .flush            (flush.valid),
+      .sta              (sta_write),
+      .std_valid        (std_valid),
+      .std_sq           (exec_std.uop.sq.idx),
+      .std_data         (std_data),
+      .std_rob          (exec_std.uop.rob),
+      .data_event       (data_event),
+      .data_event_sq    (data_event_sq),
+      .set_write        (store_name),
+      .sta_known        (sta_known),
+      .sta_known_sq     (sta_known_sq),
+      .pred_query       (pred_query),
+      .pred_named       (pred_named),
+      .pred_sq          (pred_sq),
+      .addr_known       (addr_known),
+      .restore_valid    (restore_valid),
+      .restore_set      (restore_set),
+      .restore_sq       (restore_sq),
+      .walk_pending     (walk_pending),
+      .retry_take       (retry_take),
+      .retry            (retry),
+      .upper_query      (sa1.sq.idx),
+      .upper_fault      (upper_fault),
+      .upper_page_fault (upper_page_fault),
+      .upper_io         (upper_io),
+      .search_dw        (search_dw),
+      .search_lanes     (search_lanes),
+      .search_sq        (search_sq),
+      .search_match     (search_match),
+      .forward_match    (forward_match),
+      .forward_sq       (forward_sq),
+      .forward_lanes    (forward_lanes),
+      .forward_data     (forward_data),
+      .forward_std      (forward_std),
+      .forward_std_sq   (forward_std_sq),
+      .forward_atomic   (forward_atomic),
+      .forward_atomic_sq(forward_atomic_sq),
+      .sq_head          (sq_head),
+      .frontier         (frontier),
+      .empty            (sq_empty),
+      .report_valid     (report_valid),
+      .report_rob       (report_rob),
+      .report_part      (report_part),
+      .report_taken     (report_taken),
+      .atomic           (atomic),
+      .atomic_take      (atomic_start),
+      .atomic_done      (atomic_done),
+      .atomic_sc_fail   (head_sc_fail),
+      .atomic_value     (atomic_value),
+      .store_valid      (dcache.store_valid),
+      .store_ready      (dcache.store_ready),
+      .store_paddr      (dcache.store_paddr),
+      .store_data       (dcache.store_data),
+      .store_mask       (dcache.store_mask),
+      .store_uncached   (dcache.store_uncached),
+      .store_id         (dcache.store_id),
+      .store_done       (dcache.store_done),
+      .store_done_id    (dcache.store_done_id),
+      .trace_valid      (trace.store_valid),
+      .trace_paddr      (trace.store_paddr),
+      .trace_data       (trace.store_data),
+      .trace_size       (trace.store_size)
   );
 
   logic load_done_valid;
@@ -587,9 +584,13 @@ module dgf_lsu
       .fill(fill),
       .update(lq_update),
       .pipe_valid(pipe_valid),
+      .pipe_hi(pipe_hi),
       .pipe_lq(pipe_lq),
       .completing_lq(completing_lq),
       .completing_marked(completing_marked),
+      .split_allowed(split_allowed),
+      .split_room(split_room),
+      .split_free(split_free),
       .head_start(head_start),
       .head_data(head_value),
       .head_consumed(head_consumed),
@@ -675,17 +676,21 @@ module dgf_lsu
       sa0.bad        = sa0.atomic && misaligned(sta_sum[2:0], sa0.size);
       sa0.cause      = EXC_STORE_MISALIGNED;
     end else if (retry_take) begin
-      sa0.valid      = 1'b1;
-      sa0.pass       = retry.pass;
-      sa0.sq.idx     = retry.sq;
-      sa0.sq.wrap    = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
-      sa0.vaddr      = retry.vaddr;
-      sa0.tval       = vaddr_sext('{invalid: 1'b0, addr: retry.vaddr});
-      sa0.size       = retry.size;
-      sa0.atomic     = retry.atomic;
-      sa0.amo        = retry.amo;
-      sa0.rob        = retry.rob;
-      sa0.pdst       = retry.pdst;
+      sa0.valid = 1'b1;
+      sa0.pass = retry.pass;
+      sa0.ask_dirty = retry.ask_dirty;
+      sa0.sq.idx = retry.sq;
+      sa0.sq.wrap = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
+      // the upper half of a store across a page starts at the next page
+      sa0.vaddr = (retry.pass == SPASS_SPLIT_HI) ? {
+        retry.vaddr[VADDR_W-1:PAGE_OFFSET_W] + VPN_W'(1), PAGE_OFFSET_W'(0)
+      } : retry.vaddr;
+      sa0.tval = vaddr_sext('{invalid: 1'b0, addr: sa0.vaddr});
+      sa0.size = retry.size;
+      sa0.atomic = retry.atomic;
+      sa0.amo = retry.amo;
+      sa0.rob = retry.rob;
+      sa0.pdst = retry.pdst;
       sa0.pdst_valid = retry.pdst_valid;
     end
   end
@@ -703,11 +708,11 @@ module dgf_lsu
   // SA1
   logic sa1_live;
   logic sa1_misaligned;
-  logic sa1_split;
-  logic sa1_at_head;
-  logic [VADDR_W-1:0] sa1_access;
-  logic [VADDR_W-1:0] sa1_hi;
-  xlen_t sa1_hi_tval;
+  logic sa1_page_cross;
+  logic sa1_first;
+  logic sa1_upper;
+  logic sa1_lower;
+  xlen_t sa1_upper_tval;
   paddr_t sa1_paddr;
   sq_sta_t sa1_result;
   logic sa1_fault;
@@ -729,26 +734,22 @@ module dgf_lsu
   ));
   assign sa1_live = sa1.valid && !store_dies(sa1.sq, kill_valid, branch.sq, flush.valid);
   assign sa1_misaligned = misaligned(sa1.vaddr[2:0], sa1.size);
-  assign sa1_split = crosses(sa1.vaddr[2:0], sa1.size);
-  assign sa1_at_head = (sa1.pass == SPASS_DIRTY) || (sa1.pass == SPASS_SPLIT_HI) ||
-      (sa1.pass == SPASS_SPLIT_LO);
-  assign sa1_hi = {sa1.vaddr[VADDR_W-1:3] + VDW_W'(1), 3'b000};
-  assign sa1_hi_tval = (sa1_hi[PAGE_OFFSET_W-1:3] == '0) ? vaddr_sext(
-      '{invalid: 1'b0, addr: sa1_hi}
-  ) : vaddr_sext(
-      '{invalid: 1'b0, addr: sa1.vaddr}
+  assign sa1_page_cross = crosses_page(sa1.vaddr[PAGE_OFFSET_W-1:0], sa1.size);
+  assign sa1_first = (sa1.pass == SPASS_NORMAL) || (sa1.pass == SPASS_RETRY);
+  assign sa1_upper = (sa1.pass == SPASS_SPLIT_HI);
+  assign sa1_lower = (sa1.pass == SPASS_SPLIT_LO);
+  assign sa1_upper_tval = vaddr_sext(
+      '{invalid: 1'b0, addr: {sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W] + VPN_W'(1), PAGE_OFFSET_W'(0)}}
   );
-  assign sa1_access = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi : sa1.vaddr;
-  assign sa1_paddr = {tlb_ppn[1], sa1_access[PAGE_OFFSET_W-1:0]};
+  assign sa1_paddr = {tlb_ppn[1], sa1.vaddr[PAGE_OFFSET_W-1:0]};
 
-  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_order_wait &&
-      !(sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY));
-  assign tlb_vpn[1] = sa1_access[VADDR_W-1:PAGE_OFFSET_W];
-  assign tlb_dirty = {sa1_at_head, 1'b0};
+  // the first pass of a store across a page leaves both lookups to the split passes
+  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_order_wait && !(sa1_page_cross && sa1_first);
+  assign tlb_vpn[1] = sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W];
+  assign tlb_dirty = {sa1.ask_dirty, 1'b0};
   assign tlb_oldest[1] = commit.head_valid && (commit.head == sa1.rob);
 
   always_comb begin
-    logic wait_here;
     sa1_result            = '0;
     sa1_result.valid      = sa1_live;
     sa1_result.sq         = sa1.sq.idx;
@@ -764,35 +765,40 @@ module dgf_lsu
     sa1_result.io         = tlb_io[1];
     sa1_fault             = 1'b0;
     sa1_cause             = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-    sa1_tval              = (sa1.pass == SPASS_SPLIT_HI) ? sa1_hi_tval : sa1.tval;
-    wait_here             = (sa1.pass == SPASS_SPLIT_HI) || (sa1.pass == SPASS_SPLIT_LO);
+    sa1_tval              = sa1.tval;
     if (sa1_bad) begin
       sa1_fault = 1'b1;
       sa1_cause = sa1.bad ? sa1.cause :
           translating(ls_priv, satp_mode) ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
     end else if (sa1_order_wait) begin
       sa1_result.wait_kind = STA_ORDER;
-    end else if (sa1_split && (sa1.pass == SPASS_NORMAL || sa1.pass == SPASS_RETRY)) begin
+    end else if (sa1_page_cross && sa1_first) begin
       sa1_result.wait_kind = STA_SPLIT;
     end else if (!tlb_hit[1]) begin
-      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_TLB;
+      sa1_result.wait_kind = STA_TLB;
+    end else if (sa1_upper && (tlb_page_fault[1] || tlb_access_fault[1])) begin
+      // the upper fault is kept and taken only if the lower half passes
+      sa1_result.wait_kind     = STA_SPLIT;
+      sa1_result.hi_fault      = 1'b1;
+      sa1_result.hi_page_fault = tlb_page_fault[1];
     end else if (tlb_page_fault[1] || tlb_access_fault[1]) begin
       sa1_fault = 1'b1;
     end else if (tlb_dirty_needed[1]) begin
-      sa1_result.wait_kind = wait_here ? STA_SPLIT : STA_DIRTY;
+      sa1_result.wait_kind = STA_DIRTY;
+    end else if (sa1_upper) begin
+      sa1_result.wait_kind = STA_SPLIT;
+      sa1_result.addr      = VADDR_W'(sa1_paddr);
     end else if (tlb_io[1] && (sa1.atomic || sa1_misaligned)) begin
       sa1_fault = 1'b1;
       sa1_cause = EXC_STORE_ACCESS;
-    end else if (sa1.pass == SPASS_SPLIT_HI) begin
-      sa1_result.wait_kind = STA_SPLIT;
-    end else if (sa1.pass == SPASS_SPLIT_LO && split_hi_done && split_hi_faulted) begin
+    end else if (sa1_lower && upper_fault) begin
       sa1_fault = 1'b1;
-      sa1_cause = split_hi_fault_cause;
-      sa1_tval  = sa1_hi_tval;
-    end else if (sa1.pass == SPASS_SPLIT_LO && (tlb_io[1] || split_hi_is_io)) begin
+      sa1_cause = upper_page_fault ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+      sa1_tval  = sa1_upper_tval;
+    end else if (sa1_lower && upper_io) begin
       sa1_fault = 1'b1;
       sa1_cause = EXC_STORE_ACCESS;
-      sa1_tval  = tlb_io[1] ? sa1.tval : sa1_hi_tval;
+      sa1_tval  = sa1_upper_tval;
     end else begin
       sa1_result.done = 1'b1;
       sa1_result.addr = VADDR_W'(sa1_paddr);
@@ -802,14 +808,6 @@ module dgf_lsu
 
   assign store_fault_taken = sa1_live && !sa1_bad && tlb_valid[1] && tlb_hit[1] &&
       (tlb_page_fault[1] || tlb_access_fault[1]);
-
-  // upper half of a split store
-  assign split_hi_write = sa1_live && (sa1.pass == SPASS_SPLIT_HI) && !sa1_bad && tlb_hit[1] &&
-      !tlb_dirty_needed[1];
-  assign split_hi_dw = sa1_paddr[PADDR_W-1:3];
-  assign split_hi_fault = tlb_page_fault[1] || tlb_access_fault[1];
-  assign split_hi_cause = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-  assign split_hi_io = tlb_io[1];
 
   // SA2
 
@@ -826,9 +824,7 @@ module dgf_lsu
   assign sa2_live = sa2.write.valid && !store_dies(sa2.sq, kill_valid, branch.sq, flush.valid);
   assign sta_key = sa2.write.addr[PAGE_OFFSET_W-1:3];
   assign sta_lanes = access_lanes(sa2.write.addr[2:0], sa2.write.size, 1'b0);
-  assign sta_hi_lanes = (sa2.write.pass == SPASS_SPLIT_LO) ? access_lanes(
-      sa2.write.addr[2:0], sa2.write.size, 1'b1
-  ) : 8'h00;
+  assign sta_hi_lanes = access_lanes(sa2.write.addr[2:0], sa2.write.size, 1'b1);
   assign sta_search_valid = sa2_live && sa2.write.done;
   assign sta_known = sta_search_valid;
   assign sta_known_sq = sa2.sq.idx;
@@ -981,7 +977,7 @@ module dgf_lsu
   always_ff @(posedge clk) begin
     if (!rst_n || flush.valid) side_effect <= 1'b0;
     else if ((head_idle && head_start.valid && !head_start.lr) || atomic_start ||
-             (retry_take && (retry.pass != SPASS_RETRY)))
+             (retry_take && retry.ask_dirty))
       side_effect <= 1'b1;
     else if (commit.valid[0]) side_effect <= 1'b0;
   end

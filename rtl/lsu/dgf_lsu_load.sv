@@ -91,9 +91,13 @@ module dgf_lsu_load
     output lq_fill_t                                fill,
     output lq_update_t [         1:0]               update,
     output logic       [         2:0]               pipe_valid,
+    output logic       [         2:0]               pipe_hi,
     output logic       [         2:0][LQ_IDX_W-1:0] pipe_lq,
     output logic       [LQ_IDX_W-1:0]               completing_lq,
     input  logic                                    completing_marked,
+    input  logic       [LQ_DEPTH-1:0]               split_allowed,
+    output logic                                    split_room,
+    output logic                                    split_free,
 
     // head unit
     output head_start_t head_start,
@@ -151,7 +155,12 @@ module dgf_lsu_load
   } verdict_t;
 
   function automatic logic translated(pass_e pass);
-    return (pass == PASS_NORMAL) || (pass == PASS_SPLIT_LO) || (pass == PASS_SPLIT_HI);
+    return (pass == PASS_NORMAL) || (pass == PASS_SPLIT_HI);
+  endfunction
+
+  // the lower half of a split load, issued or replayed
+  function automatic logic lower_pass(pass_e pass, logic [2:0] offset, mem_size_e size);
+    return (pass == PASS_NORMAL) && crosses(offset, size);
   endfunction
 
   function automatic logic dies(pass_e pass, lq_id_t lq, logic kill_now, lq_id_t kill_id,
@@ -256,11 +265,11 @@ module dgf_lsu_load
       ag.access = sum[VADDR_W-1:0];
       ag.lanes  = access_lanes(sum[2:0], exec_ld.uop.f.mem_size, 1'b0);
     end else begin
-      case (pending.pass)
-        PASS_SPLIT_LO: ag.access = {pending.vaddr[VADDR_W-1:3], 3'b000};
-        PASS_SPLIT_HI: ag.access = {pending.vaddr[VADDR_W-1:3] + VDW_W'(1), 3'b000};
-        default:       ag.access = pending.vaddr;
-      endcase
+      if (pending.pass == PASS_SPLIT_HI) begin
+        ag.access = {pending.vaddr[VADDR_W-1:3] + VDW_W'(1), 3'b000};
+      end else begin
+        ag.access = pending.vaddr;
+      end
       ag.lanes = access_lanes(pending.vaddr[2:0], pending.size, pending.pass == PASS_SPLIT_HI);
     end
   end
@@ -352,9 +361,6 @@ module dgf_lsu_load
         end else begin
           verdict.reason = WAIT_HEAD;
         end
-      end else if (crosses(dc1.vaddr[2:0], dc1.size) && dc1.pass == PASS_NORMAL) begin
-        verdict.sleep  = 1'b1;
-        verdict.reason = WAIT_HEAD;
       end else if (set_wait) begin
         verdict.sleep  = 1'b1;
         verdict.reason = WAIT_STA;
@@ -440,10 +446,9 @@ module dgf_lsu_load
     stop.state = LQ_SLEEP;
     stop.reason = dc2_reason;
     stop.head_op = dc2_head_op;
-    stop.split     = (dc2.pass == PASS_SPLIT_LO) || (dc2.pass == PASS_SPLIT_HI) ||
-        (dc2_reason == WAIT_HEAD && !dc2_head_op);
+    // the lower half stays in its buffer, and so does a mark on its bytes
     stop.phase = (dc2.pass == PASS_SPLIT_HI);
-    stop.clear_mark = 1'b1;
+    stop.clear_mark = (dc2.pass != PASS_SPLIT_HI);
     stop.wait_tag = forward_std_sq;
 
     go = 1'b0;
@@ -483,7 +488,10 @@ module dgf_lsu_load
   assign update[0] = stop;
   assign set_wait_event = stop.valid && dc2_sleep && (dc2_reason == WAIT_STA);
   assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
-  assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault);
+  // the issued pass of a split load returns only its lower half
+  assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault || lower_pass(
+      dc2.pass, dc2.vaddr[2:0], dc2.size
+  ));
   assign load_cancel_pdst = dc2.pdst;
   assign load_cancel_fp = dc2.pdst_fp;
 
@@ -495,6 +503,7 @@ module dgf_lsu_load
   logic [7:0] dc3_forward_lanes;
   xlen_t dc3_forward_data;
   logic dc3_live;
+  logic dc3_lower;
   xlen_t split_buffer;
   xlen_t merged;
   xlen_t value;
@@ -509,7 +518,8 @@ module dgf_lsu_load
     dc3_forward_data        <= forward_data;
   end
 
-  assign dc3_live = dc3.valid && !dies(dc3.pass, dc3.lq, kill_valid, kill_lq, flush);
+  assign dc3_live  = dc3.valid && !dies(dc3.pass, dc3.lq, kill_valid, kill_lq, flush);
+  assign dc3_lower = lower_pass(dc3.pass, dc3.vaddr[2:0], dc3.size) && !dc3_fault;
 
   always_comb begin
     logic [2*XLEN-1:0] pair;
@@ -524,15 +534,63 @@ module dgf_lsu_load
     result = extend_load(value, dc3.size, dc3.unsigned_load, dc3.pdst_fp);
   end
 
-  always_ff @(posedge clk) begin
-    if (dc3_live && dc3.pass == PASS_SPLIT_LO) split_buffer <= merged;
-  end
-
   logic completes;
   logic fails;
 
   assign fails = dc3_fault || (dc3.pass == PASS_FAULT) || (dc3.pass == PASS_ATOMIC && dc3.bad);
-  assign completes = dc3_live && (dc3.pass != PASS_SPLIT_LO);
+  assign completes = dc3_live && !dc3_lower;
+
+  // split buffers
+  logic [SPLIT_BUFFERS-1:0] buffer_valid;
+  lq_id_t [SPLIT_BUFFERS-1:0] buffer_owner;
+  xlen_t [SPLIT_BUFFERS-1:0] buffer_data;
+  logic [SPLIT_BUFFERS-1:0] buffer_pick;
+  logic buffer_take;
+  logic [$clog2(SPLIT_BUFFERS+1)-1:0] buffer_free_count;
+
+  always_comb begin
+    buffer_free_count = '0;
+    buffer_pick = '0;
+    for (int b = SPLIT_BUFFERS - 1; b >= 0; b--) begin
+      if (!buffer_valid[b]) begin
+        buffer_free_count = buffer_free_count + 1'b1;
+        buffer_pick = '0;
+        buffer_pick[b] = 1'b1;
+      end
+    end
+  end
+
+  assign split_room = (buffer_free_count >= 2);
+  assign split_free = (buffer_free_count != 0);
+  assign buffer_take = dc3_live && dc3_lower &&
+      (split_room || (split_free && split_allowed[dc3.lq.idx]));
+
+  always_comb begin
+    split_buffer = '0;
+    for (int b = 0; b < SPLIT_BUFFERS; b++) begin
+      if (buffer_valid[b] && (buffer_owner[b].idx == dc3.lq.idx)) split_buffer = buffer_data[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < SPLIT_BUFFERS; b++) begin
+      if (!rst_n || flush) begin
+        buffer_valid[b] <= 1'b0;
+      end else if (buffer_valid[b]) begin
+        if ((kill_valid && !lq_before(
+                buffer_owner[b], kill_lq
+            )) || (completes && (buffer_owner[b].idx == dc3.lq.idx))) begin
+          buffer_valid[b] <= 1'b0;
+        end
+      end else if (buffer_take && buffer_pick[b]) begin
+        buffer_valid[b] <= 1'b1;
+      end
+      if (buffer_take && buffer_pick[b]) begin
+        buffer_owner[b] <= dc3.lq;
+        buffer_data[b]  <= merged;
+      end
+    end
+  end
 
   assign wb_int = completes && !fails && dc3.pdst_valid && !dc3.pdst_fp;
   assign wb_fp = completes && !fails && dc3.pdst_valid && dc3.pdst_fp;
@@ -550,26 +608,32 @@ module dgf_lsu_load
   assign done_tval = (dc3.pass == PASS_FAULT) ? vaddr_sext(
       '{invalid: 1'b0, addr: dc3.vaddr}
   ) : dc3.tval;
-  assign done_replay = (dc3.pass == PASS_NORMAL) && !fails && completing_marked;
+  assign done_replay = translated(dc3.pass) && !fails && completing_marked;
 
   assign head_consumed = dc3_live && ((dc3.pass == PASS_HEAD_DATA) || (dc3.pass == PASS_ATOMIC));
   assign atomic_done = dc3_live && (dc3.pass == PASS_ATOMIC);
 
   always_comb begin
-    update[1]        = '0;
-    update[1].valid  = dc3_live && (dc3.pass != PASS_ATOMIC);
-    update[1].lq     = dc3.lq.idx;
-    update[1].state  = (dc3.pass == PASS_SPLIT_LO) ? LQ_READY : LQ_DONE;
-    update[1].split  = (dc3.pass == PASS_SPLIT_LO);
-    update[1].phase  = (dc3.pass == PASS_SPLIT_LO);
-    update[1].reason = WAIT_STA;
+    update[1]            = '0;
+    update[1].valid      = dc3_live && (dc3.pass != PASS_ATOMIC);
+    update[1].lq         = dc3.lq.idx;
+    update[1].state      = dc3_lower ? LQ_READY : LQ_DONE;
+    update[1].phase      = buffer_take;
+    update[1].reason     = WAIT_STA;
+    // a lower half that found no buffer is read again, so an earlier mark no longer holds
+    update[1].clear_mark = dc3_lower && !buffer_take;
   end
 
   // stages the store address search looks at
   assign pipe_valid = {
-    dc3.valid && dc3.pass == PASS_NORMAL,
-    dc2.valid && dc2.pass == PASS_NORMAL,
-    dc1.valid && dc1.pass == PASS_NORMAL
+    dc3.valid && translated(dc3.pass),
+    dc2.valid && translated(dc2.pass),
+    dc1.valid && translated(dc1.pass)
+  };
+  assign pipe_hi = {
+    dc3.valid && (dc3.pass == PASS_SPLIT_HI),
+    dc2.valid && (dc2.pass == PASS_SPLIT_HI),
+    dc1.valid && (dc1.pass == PASS_SPLIT_HI)
   };
   assign pipe_lq = {dc3.lq.idx, dc2.lq.idx, dc1.lq.idx};
 

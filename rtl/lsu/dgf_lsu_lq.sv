@@ -51,8 +51,11 @@ module dgf_lsu_lq
     input logic   [ LQ_IDX_W-1:0] head_answer_lq,
 
     // replay
-    output lq_replay_t replay,
-    input  logic       replay_take,
+    output lq_replay_t                replay,
+    input  logic                      replay_take,
+    output logic       [LQ_DEPTH-1:0] split_allowed,
+    input  logic                      split_room,
+    input  logic                      split_free,
 
     // search by a store address
     input  logic                                      search_valid,
@@ -61,6 +64,7 @@ module dgf_lsu_lq
     input  logic    [              7:0]               search_hi_lanes,
     input  sq_id_t                                    search_sq,
     input  logic    [              2:0]               pipe_valid,
+    input  logic    [              2:0]               pipe_hi,
     input  logic    [              2:0][LQ_IDX_W-1:0] pipe_lq,
     output logic                                      mark_report,
     output rob_id_t                                   mark_rob,
@@ -78,7 +82,6 @@ module dgf_lsu_lq
   load_wait_e [LQ_DEPTH-1:0]             reason;
   logic       [LQ_DEPTH-1:0][SQ_IDX_W:0] wait_tag;
   logic       [LQ_DEPTH-1:0]             head_op;
-  logic       [LQ_DEPTH-1:0]             split;
   logic       [LQ_DEPTH-1:0]             phase;
   logic       [LQ_DEPTH-1:0]             head_data;
   logic       [LQ_DEPTH-1:0]             bus_error;
@@ -206,8 +209,7 @@ module dgf_lsu_lq
         WAIT_TLB:    wakes[e] = !walk_pending;
         // only the oldest load can be the oldest macro-op
         WAIT_HEAD: begin
-          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head &&
-              (split[e] || ((sq_head == sq[e]) && head_idle));
+          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head && (sq_head == sq[e]) && head_idle;
         end
         default:     wakes[e] = head_answer && (head_answer_lq == lq_idx_t'(e));
       endcase
@@ -215,15 +217,30 @@ module dgf_lsu_lq
     end
   end
 
-  // replay select, oldest first; the load pipe drops a pick that a kill takes
+  // The last free split buffer goes to the oldest load not yet complete, unless that load
+  // already holds one.
+  logic [LQ_DEPTH-1:0] open_mask;
+  logic [LQ_DEPTH-1:0] oldest_open;
 
+  always_comb begin
+    for (int e = 0; e < LQ_DEPTH; e++) open_mask[e] = valid[e] && (state[e] != LQ_DONE);
+    oldest_open   = first_from(open_mask, head_id.idx);
+    split_allowed = (|(oldest_open & phase)) ? '1 : oldest_open;
+  end
+
+  // replay select, oldest first; the load pipe drops a pick that a kill takes. The lower half
+  // of a split load waits until a split buffer is free for it.
+  logic [LQ_DEPTH-1:0] crossing;
   logic [LQ_DEPTH-1:0] ready_mask;
   logic [LQ_DEPTH-1:0] replay_pick;
   lq_idx_t replay_index;
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      ready_mask[e] = valid[e] && (state[e] == LQ_READY);
+      crossing[e] = crosses(vaddr[e][2:0], size[e]);
+      ready_mask[e] = valid[e] && (state[e] == LQ_READY) &&
+          (!crossing[e] || phase[e] || bus_error[e] || split_room ||
+           (split_free && split_allowed[e]));
     end
     replay_pick  = first_from(ready_mask, head_id.idx);
     replay_index = encode(replay_pick);
@@ -247,9 +264,9 @@ module dgf_lsu_lq
     replay.pc_hash       = pc_hash[r];
     if (bus_error[r]) replay.pass = PASS_FAULT;
     else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
-    else if (split[r]) replay.pass = phase[r] ? PASS_SPLIT_HI : PASS_SPLIT_LO;
+    else if (phase[r]) replay.pass = PASS_SPLIT_HI;
     else replay.pass = PASS_NORMAL;
-    replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r]) ||
+    replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r] && !crossing[r]) ||
                                      replay.pass == PASS_SPLIT_HI ||
                                      replay.pass == PASS_HEAD_DATA);
   end
@@ -261,25 +278,43 @@ module dgf_lsu_lq
     for (int e = 0; e < LQ_DEPTH; e++) done_mask[e] = (state[e] == LQ_DONE);
   end
 
-  // search by a store address: younger loads that already have their bytes
+  // search by a store address: younger loads that already have their bytes. The lower half
+  // of a split load has them from its pass on and while it sits in a buffer, the upper half
+  // from its own pass on.
   logic [LQ_DEPTH-1:0] hit;
   logic [LQ_DEPTH-1:0] match;
   logic [LQ_DEPTH-1:0] in_pipe;
+  logic [LQ_DEPTH-1:0] in_pipe_hi;
+  logic [PAGE_OFFSET_W-4:0] key_up;
+  logic [PAGE_OFFSET_W-4:0] key_down;
+
+  assign key_up   = search_key + 1'b1;
+  assign key_down = search_key - 1'b1;
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      logic same;
+      logic [PAGE_OFFSET_W-4:0] offset;
+      logic [7:0] lower_lanes;
+      logic [7:0] upper_lanes;
+      logic lower_same;
+      logic upper_same;
       in_pipe[e] = 1'b0;
+      in_pipe_hi[e] = 1'b0;
       for (int s = 0; s < 3; s++) begin
         in_pipe[e] = in_pipe[e] || (pipe_valid[s] && (pipe_lq[s] == lq_idx_t'(e)));
+        in_pipe_hi[e] = in_pipe_hi[e] || (pipe_hi[s] && (pipe_lq[s] == lq_idx_t'(e)));
       end
       // the page number is not compared: a match in another page costs only a refetch
-      same = (vaddr[e][PAGE_OFFSET_W-1:3] == search_key) &&
-          |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_lanes);
-      same = same || ((vaddr[e][PAGE_OFFSET_W-1:3] == search_key + 9'd1) &&
-                      |(access_lanes(vaddr[e][2:0], size[e], 1'b0) & search_hi_lanes));
-      match[e] = valid[e] && has_addr[e] && !split[e] && same && sq_before(search_sq, sq[e]) &&
-          (done_mask[e] || in_pipe[e]);
+      offset = vaddr[e][PAGE_OFFSET_W-1:3];
+      lower_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b0);
+      upper_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b1);
+      lower_same = ((offset == search_key) && |(lower_lanes & search_lanes)) ||
+          ((offset == key_up) && |(lower_lanes & search_hi_lanes));
+      upper_same = ((offset == key_down) && |(upper_lanes & search_lanes)) ||
+          ((offset == search_key) && |(upper_lanes & search_hi_lanes));
+      match[e] = valid[e] && has_addr[e] && sq_before(search_sq, sq[e]) &&
+          ((lower_same && (done_mask[e] || in_pipe[e] || phase[e])) ||
+           (upper_same && (done_mask[e] || in_pipe_hi[e])));
       hit[e] = search_valid && match[e];
     end
   end
@@ -333,7 +368,6 @@ module dgf_lsu_lq
         state[e]     <= LQ_IDLE;
         reason[e]    <= WAIT_STA;
         head_op[e]   <= 1'b0;
-        split[e]     <= 1'b0;
         phase[e]     <= 1'b0;
         head_data[e] <= 1'b0;
         bus_error[e] <= 1'b0;
@@ -359,7 +393,6 @@ module dgf_lsu_lq
           reason[e]    <= written[e].reason;
           wait_tag[e]  <= written[e].wait_tag;
           head_op[e]   <= written[e].head_op;
-          split[e]     <= written[e].split;
           phase[e]     <= written[e].phase;
           head_data[e] <= 1'b0;
           if (written[e].clear_mark) mark[e] <= 1'b0;

@@ -12,6 +12,11 @@ package dgf_lsu_pkg;
   localparam int SSID_COUNT = 32;
   localparam int SSIT_CLEAR_W = 16;
 
+  // misaligned split
+  localparam int SPLIT_BUFFERS = 2;
+  localparam int UPPER_PAGES = 2;
+  localparam int UPPER_PAGE_W = $clog2(UPPER_PAGES);
+
   // a load's named store, or a store's predecessor in its set
   typedef struct packed {
     logic                valid;
@@ -25,7 +30,6 @@ package dgf_lsu_pkg;
   // what a trip down the load pipe does
   typedef enum logic [2:0] {
     PASS_NORMAL    = 3'd0,
-    PASS_SPLIT_LO  = 3'd1,
     PASS_SPLIT_HI  = 3'd2,
     PASS_HEAD_DATA = 3'd3,
     PASS_FAULT     = 3'd4,
@@ -77,7 +81,6 @@ package dgf_lsu_pkg;
     // store queue id, or the mshr in the low bits
     logic [SQ_IDX_W:0]   wait_tag;
     logic                head_op;
-    logic                split;
     logic                phase;
     logic                clear_mark;
   } lq_update_t;
@@ -132,6 +135,8 @@ package dgf_lsu_pkg;
     preg_t               pdst;
     logic                pdst_valid;
     logic                report;
+    logic                hi_fault;
+    logic                hi_page_fault;
   } sq_sta_t;
 
   // a store pass taken again from the store queue
@@ -139,6 +144,7 @@ package dgf_lsu_pkg;
     logic                valid;
     logic [SQ_IDX_W-1:0] sq;
     store_pass_e         pass;
+    logic                ask_dirty;
     logic [VADDR_W-1:0]  vaddr;
     mem_size_e           size;
     logic                atomic;
@@ -216,6 +222,10 @@ package dgf_lsu_pkg;
     logic [4:0] last;
     last = {2'b00, offset} + (5'd1 << size);
     return last > 5'd8;
+  endfunction
+
+  function automatic logic crosses_page(logic [PAGE_OFFSET_W-1:0] offset, mem_size_e size);
+    return (&offset[PAGE_OFFSET_W-1:3]) && crosses(offset[2:0], size);
   endfunction
 
   function automatic xlen_t rotate_left_bytes(xlen_t data, logic [2:0] bytes);

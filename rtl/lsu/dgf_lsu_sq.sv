@@ -44,17 +44,11 @@ module dgf_lsu_sq
     input  logic      retry_take,
     output sq_retry_t retry,
 
-    // split store upper half
-    input  logic                      split_hi_write,
-    input  logic       [SQ_IDX_W-1:0] split_hi_owner,
-    input  logic       [    DW_W-1:0] split_hi_dw,
-    input  logic                      split_hi_fault,
-    input  exc_cause_e                split_hi_cause,
-    input  logic                      split_hi_io,
-    output logic                      split_hi_done,
-    output logic                      split_hi_faulted,
-    output exc_cause_e                split_hi_fault_cause,
-    output logic                      split_hi_is_io,
+    // upper page of the store in SA1
+    input  logic [SQ_IDX_W-1:0] upper_query,
+    output logic                upper_fault,
+    output logic                upper_page_fault,
+    output logic                upper_io,
 
     // load search in DC1
     input  logic   [    DW_W-1:0]      search_dw,
@@ -111,41 +105,52 @@ module dgf_lsu_sq
   typedef logic [SQ_IDX_W-1:0] sq_idx_t;
 
   // entry state
-  logic      [SQ_DEPTH-1:0] valid;
-  logic      [SQ_DEPTH-1:0] offset_known;
-  logic      [SQ_DEPTH-1:0] addr_valid;
-  sta_wait_e [SQ_DEPTH-1:0] sta_wait;
-  logic      [SQ_DEPTH-1:0] sta_busy;
-  logic      [SQ_DEPTH-1:0] sta_report;
-  logic      [SQ_DEPTH-1:0] data_valid;
-  logic      [SQ_DEPTH-1:0] fixup;
-  logic      [SQ_DEPTH-1:0] std_report;
-  logic      [SQ_DEPTH-1:0] is_atomic;
-  logic      [SQ_DEPTH-1:0] is_io;
-  logic      [SQ_DEPTH-1:0] is_split;
-  logic      [SQ_DEPTH-1:0] landed;
-  logic      [SQ_DEPTH-1:0] merged_next;
-  logic      [SQ_DEPTH-1:0] performed;
-  logic      [SQ_DEPTH-1:0] sc_failed;
-  logic      [SQ_DEPTH-1:0] atomic_busy;
-  logic      [SQ_DEPTH-1:0] pred_valid;
-  logic      [SQ_DEPTH-1:0] order_free;
+  logic      [    SQ_DEPTH-1:0] valid;
+  logic      [    SQ_DEPTH-1:0] offset_known;
+  logic      [    SQ_DEPTH-1:0] addr_valid;
+  sta_wait_e [    SQ_DEPTH-1:0] sta_wait;
+  logic      [    SQ_DEPTH-1:0] sta_busy;
+  logic      [    SQ_DEPTH-1:0] sta_report;
+  logic      [    SQ_DEPTH-1:0] data_valid;
+  logic      [    SQ_DEPTH-1:0] fixup;
+  logic      [    SQ_DEPTH-1:0] std_report;
+  logic      [    SQ_DEPTH-1:0] is_atomic;
+  logic      [    SQ_DEPTH-1:0] is_io;
+  logic      [    SQ_DEPTH-1:0] is_split;
+  logic      [    SQ_DEPTH-1:0] half_landed;
+  logic      [    SQ_DEPTH-1:0] page_held;
+  logic      [    SQ_DEPTH-1:0] landed;
+  logic      [    SQ_DEPTH-1:0] merged_next;
+  logic      [    SQ_DEPTH-1:0] performed;
+  logic      [    SQ_DEPTH-1:0] sc_failed;
+  logic      [    SQ_DEPTH-1:0] atomic_busy;
+  logic      [    SQ_DEPTH-1:0] pred_valid;
+  logic      [    SQ_DEPTH-1:0] order_free;
 
   // entry contents
-  logic      [ VADDR_W-1:0] addr         [SQ_DEPTH];
-  xlen_t                    data         [SQ_DEPTH];
-  mem_size_e                size         [SQ_DEPTH];
-  amo_op_e                  amo          [SQ_DEPTH];
-  rob_id_t                  rob          [SQ_DEPTH];
-  preg_t                    pdst         [SQ_DEPTH];
-  logic      [SQ_DEPTH-1:0] pdst_valid;
-  sq_id_t                   pred         [SQ_DEPTH];
-  logic      [  SSID_W-1:0] set_id       [SQ_DEPTH];
+  logic      [     VADDR_W-1:0] addr               [   SQ_DEPTH];
+  xlen_t                        data               [   SQ_DEPTH];
+  mem_size_e                    size               [   SQ_DEPTH];
+  amo_op_e                      amo                [   SQ_DEPTH];
+  rob_id_t                      rob                [   SQ_DEPTH];
+  preg_t                        pdst               [   SQ_DEPTH];
+  logic      [    SQ_DEPTH-1:0] pdst_valid;
+  sq_id_t                       pred               [   SQ_DEPTH];
+  logic      [      SSID_W-1:0] set_id             [   SQ_DEPTH];
+  logic      [UPPER_PAGE_W-1:0] page_slot          [   SQ_DEPTH];
 
-  sq_id_t                   head_id;
-  sq_id_t                   commit_id;
-  sq_id_t                   drain_id;
-  sq_id_t                   tail_id;
+  // upper pages of stores across a page
+  logic      [ UPPER_PAGES-1:0] upper_valid;
+  sq_idx_t                      upper_owner        [UPPER_PAGES];
+  logic      [       PPN_W-1:0] upper_ppn          [UPPER_PAGES];
+  logic      [ UPPER_PAGES-1:0] upper_faulted;
+  logic      [ UPPER_PAGES-1:0] upper_page_faulted;
+  logic      [ UPPER_PAGES-1:0] upper_is_io;
+
+  sq_id_t                       head_id;
+  sq_id_t                       commit_id;
+  sq_id_t                       drain_id;
+  sq_id_t                       tail_id;
 
   // id of a live entry, from its index
   function automatic sq_id_t entry_id(sq_idx_t index, sq_id_t from);
@@ -325,24 +330,20 @@ module dgf_lsu_sq
   logic [7:0] candidate_lanes;
   logic [DW_W-1:0] candidate_dw;
 
-  // split store upper half
-  logic split_valid;
-  sq_idx_t split_owner;
-  logic [DW_W-1:0] split_dw;
-  logic split_fault;
-  exc_cause_e split_cause;
-  logic split_io;
   logic split_lo_staged;
-  logic split_one_landed;
+  logic [DW_W-1:0] drain_upper_dw;
 
   assign send_free = !send.valid || store_ready;
-  assign candidate = (drain_id != commit_id) && !fixup_now;
+  // The upper write of a split store waits until the lower one has landed. Writes to two lines
+  // can land in either order, and the landing does not say which half it was.
+  assign candidate = (drain_id != commit_id) && !fixup_now &&
+      !(split_lo_staged && !half_landed[drain_id.idx]);
   assign candidate_atomic = is_atomic[drain_id.idx];
   assign candidate_split = is_split[drain_id.idx];
   assign candidate_lanes = access_lanes(
       addr[drain_id.idx][2:0], size[drain_id.idx], candidate_split && split_lo_staged
   );
-  assign candidate_dw = (candidate_split && split_lo_staged) ? split_dw :
+  assign candidate_dw = (candidate_split && split_lo_staged) ? drain_upper_dw :
       addr[drain_id.idx][PADDR_W-1:3];
   assign candidate_merge = candidate && !candidate_atomic && !candidate_split && stage.valid &&
       !stage.io && !is_io[drain_id.idx] && !merged_next[stage.first] &&
@@ -406,37 +407,6 @@ module dgf_lsu_sq
   assign store_uncached = send.io;
   assign store_id       = send.first;
 
-  // split register
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      split_valid      <= 1'b0;
-      split_one_landed <= 1'b0;
-    end else if (split_valid && (killed[split_owner] ||
-                                 (store_done && (store_done_id == split_owner) &&
-                                  split_one_landed))) begin
-      split_valid      <= 1'b0;
-      split_one_landed <= 1'b0;
-    end else if (split_hi_write) begin
-      split_valid      <= 1'b1;
-      split_one_landed <= 1'b0;
-    end else if (store_done && (store_done_id == split_owner) && split_valid) begin
-      split_one_landed <= 1'b1;
-    end
-    if (split_hi_write) begin
-      split_owner <= split_hi_owner;
-      split_dw    <= split_hi_dw;
-      split_fault <= split_hi_fault;
-      split_cause <= split_hi_cause;
-      split_io    <= split_hi_io;
-    end
-  end
-
-  // the upper half is known only for the store now asking
-  assign split_hi_done = split_valid && (split_owner == retry.sq);
-  assign split_hi_faulted = split_fault;
-  assign split_hi_fault_cause = split_cause;
-  assign split_hi_is_io = split_io;
-
   // landing
   logic [SQ_DEPTH-1:0] lands;
 
@@ -444,13 +414,57 @@ module dgf_lsu_sq
     lands = '0;
     if (store_done) begin
       if (is_split[store_done_id]) begin
-        lands[store_done_id] = split_one_landed && split_valid && (split_owner == store_done_id);
+        lands[store_done_id] = half_landed[store_done_id];
       end else begin
         lands[store_done_id] = 1'b1;
         if (merged_next[store_done_id]) lands[sq_idx_t'(store_done_id+1'b1)] = 1'b1;
       end
     end
     if (candidate && candidate_atomic) lands[drain_id.idx] = 1'b1;
+  end
+
+  // upper pages: a store takes the last free one only as the oldest store without an address
+  logic [$clog2(UPPER_PAGES+1)-1:0] upper_free_count;
+  logic upper_take;
+  logic [UPPER_PAGE_W-1:0] upper_index;
+
+  always_comb begin
+    upper_free_count = '0;
+    upper_index = '0;
+    for (int r = UPPER_PAGES - 1; r >= 0; r--) begin
+      if (!upper_valid[r]) begin
+        upper_free_count = upper_free_count + 1'b1;
+        upper_index = UPPER_PAGE_W'(r);
+      end
+    end
+  end
+
+  function automatic logic upper_room(sq_idx_t index);
+    return (upper_free_count >= 2) || ((upper_free_count != 0) && (frontier.idx == index));
+  endfunction
+
+  assign upper_take = sta.valid && (sta.pass == SPASS_SPLIT_HI) && (sta.wait_kind == STA_SPLIT) &&
+      upper_room(
+      sta.sq
+  );
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < UPPER_PAGES; r++) begin
+      if (!rst_n) begin
+        upper_valid[r] <= 1'b0;
+      end else if (upper_valid[r]) begin
+        if (killed[upper_owner[r]] || lands[upper_owner[r]]) upper_valid[r] <= 1'b0;
+      end else if (upper_take && (upper_index == UPPER_PAGE_W'(r))) begin
+        upper_valid[r] <= 1'b1;
+      end
+      if (upper_take && (upper_index == UPPER_PAGE_W'(r))) begin
+        upper_owner[r]        <= sta.sq;
+        upper_ppn[r]          <= sta.addr[PADDR_W-1:PAGE_OFFSET_W];
+        upper_faulted[r]      <= sta.hi_fault;
+        upper_page_faulted[r] <= sta.hi_page_fault;
+        upper_is_io[r]        <= sta.io;
+      end
+    end
   end
 
   // reports owed to the rob
@@ -476,10 +490,7 @@ module dgf_lsu_sq
         STA_TLB:   retry_ready[e] = !walk_pending;
         STA_ORDER: retry_ready[e] = order_free[e];
         STA_DIRTY: retry_ready[e] = at_head;
-        STA_SPLIT: begin
-          retry_ready[e] = at_head && !walk_pending && (head_id.idx == sq_idx_t'(e)) &&
-              (!split_valid || (split_owner == sq_idx_t'(e)));
-        end
+        STA_SPLIT: retry_ready[e] = page_held[e] || upper_room(sq_idx_t'(e));
         default:   retry_ready[e] = 1'b0;
       endcase
       retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e] && !stale[e];
@@ -494,16 +505,14 @@ module dgf_lsu_sq
   assign meta_index = (|retry_pick) ? retry_index : head_id.idx;
 
   always_comb begin
-    retry.valid = |retry_pick;
-    retry.sq    = retry_index;
-    case (sta_wait[retry_index])
-      STA_DIRTY: retry.pass = SPASS_DIRTY;
-      STA_SPLIT: begin
-        retry.pass = (split_valid && (split_owner == retry_index)) ? SPASS_SPLIT_LO :
-            SPASS_SPLIT_HI;
-      end
-      default:   retry.pass = SPASS_RETRY;
-    endcase
+    retry.valid     = |retry_pick;
+    retry.sq        = retry_index;
+    retry.ask_dirty = (sta_wait[retry_index] == STA_DIRTY);
+    if (sta_wait[retry_index] == STA_ORDER) retry.pass = SPASS_RETRY;
+    else if (crosses_page(addr[retry_index][PAGE_OFFSET_W-1:0], size[retry_index])) begin
+      retry.pass = page_held[retry_index] ? SPASS_SPLIT_LO : SPASS_SPLIT_HI;
+    end else if (retry.ask_dirty) retry.pass = SPASS_DIRTY;
+    else retry.pass = SPASS_RETRY;
     retry.vaddr      = addr[meta_index];
     retry.size       = size[meta_index];
     retry.atomic     = is_atomic[meta_index];
@@ -555,6 +564,8 @@ module dgf_lsu_sq
         is_atomic[e]    <= 1'b0;
         is_io[e]        <= 1'b0;
         is_split[e]     <= 1'b0;
+        half_landed[e]  <= 1'b0;
+        page_held[e]    <= 1'b0;
         landed[e]       <= 1'b0;
         merged_next[e]  <= 1'b0;
         performed[e]    <= 1'b0;
@@ -581,15 +592,14 @@ module dgf_lsu_sq
             is_atomic[e]    <= sta.atomic;
             if (data_valid[e] || std_here) fixup[e] <= 1'b1;
           end
-          if (sta.pass != SPASS_SPLIT_HI) begin
-            sta_wait[e] <= sta.wait_kind;
-            if (sta.done) begin
-              addr_valid[e] <= 1'b1;
-              is_io[e]      <= sta.io;
-              is_split[e]   <= (sta.pass == SPASS_SPLIT_LO);
-            end
-            if (sta.report) sta_report[e] <= 1'b1;
+          sta_wait[e] <= sta.wait_kind;
+          if (sta.done) begin
+            addr_valid[e] <= 1'b1;
+            is_io[e]      <= sta.io;
+            is_split[e]   <= crosses(sta.addr[2:0], sta.size);
           end
+          if (sta.report) sta_report[e] <= 1'b1;
+          if (upper_take) page_held[e] <= 1'b1;
         end else if (retry_take && retry.valid && (retry.sq == sq_idx_t'(e))) begin
           sta_busy[e] <= 1'b1;
         end
@@ -608,6 +618,7 @@ module dgf_lsu_sq
         // drain
         if (candidate_merge && (stage.first == sq_idx_t'(e))) merged_next[e] <= 1'b1;
         if (lands[e]) landed[e] <= 1'b1;
+        if (store_done && (store_done_id == sq_idx_t'(e)) && is_split[e]) half_landed[e] <= 1'b1;
 
         // atomics
         if (atomic_take && (head_id.idx == sq_idx_t'(e))) atomic_busy[e] <= 1'b1;
@@ -628,6 +639,7 @@ module dgf_lsu_sq
           set_id[e] <= set_write[w].set;
         end
       end
+      if (sta.valid && (sta.sq == sq_idx_t'(e)) && upper_take) page_slot[e] <= upper_index;
       if (sta.valid && (sta.sq == sq_idx_t'(e)) && (sta.pass != SPASS_SPLIT_HI)) begin
         addr[e] <= sta.addr;
         if (sta.pass == SPASS_NORMAL) begin
@@ -693,26 +705,51 @@ module dgf_lsu_sq
     else frontier <= (flush || kill_valid) ? tail_next : tail_id;
   end
 
-  // load search, DC1
+  // load search, DC1. The upper doubleword of a split store is the next one of its page, or
+  // the first one of its upper page.
   logic [SQ_DEPTH-1:0] older;
+  logic [PAGE_OFFSET_W-4:0] search_down;
+  logic [UPPER_PAGES-1:0] upper_page_match;
 
   assign older = sq_span(head_id, search_sq);
+  assign search_down = search_dw[PAGE_OFFSET_W-4:0] - 1'b1;
+
+  always_comb begin
+    for (int r = 0; r < UPPER_PAGES; r++) begin
+      upper_page_match[r] = (upper_ppn[r] == search_dw[DW_W-1:PAGE_OFFSET_W-3]);
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
       logic [7:0] lanes;
+      logic same_page;
+      logic [PAGE_OFFSET_W-4:0] offset;
+      offset = addr[e][PAGE_OFFSET_W-1:3];
+      same_page = (addr[e][PADDR_W-1:PAGE_OFFSET_W] == search_dw[DW_W-1:PAGE_OFFSET_W-3]);
       lanes = '0;
-      if (addr[e][PADDR_W-1:3] == search_dw) begin
+      // once its lower write has landed, a younger store of another line may have landed over it
+      if (same_page && (offset == search_dw[PAGE_OFFSET_W-4:0]) && !half_landed[e]) begin
         lanes = access_lanes(addr[e][2:0], size[e], 1'b0);
       end
-      if (split_valid && (split_owner == sq_idx_t'(e)) && is_split[e] &&
-          (split_dw == search_dw)) begin
+      if (is_split[e] && (offset == search_down) &&
+          ((&offset) ? upper_page_match[page_slot[e]] : same_page)) begin
         lanes = lanes | access_lanes(addr[e][2:0], size[e], 1'b1);
       end
       search_match[e] = (valid[e] && addr_valid[e] && !landed[e] && older[e]) ?
           (lanes & search_lanes) : 8'h00;
     end
   end
+
+  assign upper_fault = page_held[upper_query] && upper_faulted[page_slot[upper_query]];
+  assign upper_page_fault = upper_page_faulted[page_slot[upper_query]];
+  assign upper_io = page_held[upper_query] && upper_is_io[page_slot[upper_query]];
+
+  assign drain_upper_dw = {
+    (&addr[drain_id.idx][PAGE_OFFSET_W-1:3]) ? upper_ppn[page_slot[drain_id.idx]] :
+        addr[drain_id.idx][PADDR_W-1:PAGE_OFFSET_W],
+    addr[drain_id.idx][PAGE_OFFSET_W-1:3] + 1'b1
+  };
 
   // forwarding, DC2: the youngest older store of each lane
   logic [SQ_DEPTH-1:0] below;
