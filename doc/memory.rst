@@ -169,10 +169,10 @@ region takes an access fault, and so does a split access with either half
 in an I/O region.
 
 A half that has finished keeps its result until the access completes or is
-killed: a split load keeps its LO doubleword in a split buffer, and a store
-that crosses a page keeps the translation or fault of its upper page in an
-upper-page register. A half that stops is repeated alone, and the other
-half is never repeated because of it.
+killed. A split load keeps the doubleword of its first half in a split
+buffer, and a store that crosses a page keeps the translation or fault of
+its upper page in an upper-page register. A half that stops is repeated
+alone, and the other half is never repeated because of it.
 
 .. list-table:: State of split accesses
    :header-rows: 1
@@ -181,13 +181,14 @@ half is never repeated because of it.
    * - State
      - Bits
      - Contents
-   * - ``phase``, each load-queue entry
-     - 1
-     - The LO doubleword of the load is held in a split buffer.
-   * - Split buffer, two in the LD pipe
+   * - ``phase``, ``upper_half``, each load-queue entry
+     - 2
+     - One half of the load is held in a split buffer, and which one.
+   * - Split buffer, four in the LD pipe
      - 1 + 7 + 64
-     - Valid bit, owner's load-queue ID with its wrap bit, and the LO
-       doubleword with the forwarded bytes merged in.
+     - Valid bit, owner's load-queue ID with its wrap bit, and the
+       doubleword of the half that finished first, with the forwarded
+       bytes merged in.
    * - ``page_held``, ``page_slot``, each store-queue entry
      - 2
      - The store owns an upper-page register, and which one.
@@ -202,48 +203,55 @@ half is never repeated because of it.
 Split loads
 ^^^^^^^^^^^
 
-A split load makes two passes through the LD pipe, LO and then HI. Each
+A split load makes two passes through the LD pipe, one for each half. Each
 pass translates its own page, searches the store queue with its own lanes,
-forwards per byte and reads the cache as an aligned load does.
+forwards per byte and reads the cache as an aligned load does. The first
+pass to finish keeps its merged doubleword (cache bytes and forwarded
+bytes) in a split buffer, and the other pass merges its own doubleword with
+the buffer, writes the register and completes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 44 44
+   :widths: 24 76
 
-   * - Pass
-     - Runs
-     - Ends
-   * - LO
-     - As the issued pass, or as a replay with ``phase`` clear. It waits
-       for a named store as any load does. The wakeup that issue sent is
-       cancelled in DC2.
-     - In DC3 the merged doubleword is written into a free split buffer,
-       ``phase`` is set and the entry is ready at once. A LO pass that
-       stops leaves ``phase`` clear.
-   * - HI
-     - As a replay with ``phase`` set, which announces the wakeup of the
-       load's dependents.
-     - In DC3 its bytes are merged with the split buffer, the register is
-       written, the load completes and the buffer is freed. A HI pass
-       that stops sleeps with ``phase`` set and keeps the buffer.
+   * - Entry bits
+     - Next pass
+   * - ``phase`` clear, ``upper_half`` clear
+     - LO, as the issued pass or as a replay. It waits for a named store as
+       any load does. The wakeup that issue sent is cancelled in DC2.
+   * - ``phase`` clear, ``upper_half`` set
+     - HI, set when a LO pass with no half kept misses in the D-cache. The
+       entry is then ready at once instead of waiting for the refill, so
+       the misses of the two lines overlap.
+   * - ``phase`` set, ``upper_half`` clear
+     - HI, with the LO doubleword in a buffer. The replay announces the
+       wakeup of the load's dependents.
+   * - ``phase`` set, ``upper_half`` set
+     - LO, with the HI doubleword in a buffer. The replay announces the
+       wakeup.
 
-A LO pass takes a buffer in DC3 when both buffers are free, or when one is
-free and its load is the oldest in the load queue. Otherwise it keeps
-nothing, the entry is ready again with ``phase`` clear, and the replay
-select passes over it until a buffer is free for it. A buffer is freed
-when its load completes, with or without a fault, and when its load is
-killed or flushed.
+A first pass that reaches DC3 without a fault takes a free buffer, sets
+``phase`` and leaves the entry ready at once. It takes the buffer when two
+are free, or when one is free and its load is the oldest load not yet
+complete, or when that oldest load already holds a buffer. Otherwise it
+keeps nothing, the entry is ready again with ``phase`` clear, and the
+replay select passes over it until a buffer is free for it. A pass that
+stops while the other half is kept sleeps with ``phase`` set, and only that
+pass is repeated. A buffer is freed when its load completes, with or
+without a fault, and when its load is killed or flushed.
 
-A fault of the LO pass completes the load at once, with ``xtval`` holding
-the access address. A fault of the HI pass completes it with ``xtval``
-holding the first byte of the upper page. The two halves of an access that
-does not cross a page share their translation, so only a LO fault occurs.
+A fault of the LO half completes the load with ``xtval`` holding the
+access address, and a fault of the HI half with ``xtval`` holding the first
+byte of the upper page. A HI pass runs only after the LO pass has found its
+translation without a fault, so a LO fault is always taken first. The two
+halves of an access that does not cross a page share their translation, so
+only a LO fault occurs there.
 
-A STA searches a split load in both doublewords. It matches the LO lanes
-from the DC1 cycle of the LO pass on and while ``phase`` is set, and the
-HI lanes from the DC1 cycle of the HI pass on. A mark set while ``phase``
-is set survives a stop of the HI pass, because the LO bytes are kept, and
-it is reported when the HI pass completes.
+A STA searches a split load in both doublewords. Each half matches from the
+DC1 cycle of its own pass on and while it is kept in a buffer. A mark set
+while a half is kept survives a stop of the other pass and is reported when
+the load completes. A pass that finds no buffer clears the mark, because
+its half is read again.
 
 Split stores
 ^^^^^^^^^^^^
@@ -307,12 +315,14 @@ Because a finished half keeps its result, each half of the oldest access
 is served by the rules for aligned accesses. The DTLB keeps the answer to
 the oldest access's miss until that access uses it, and the D-cache serves
 the load at the ROB head in the end. A DTLB miss, a nack or a miss of the
-HI half therefore repeats the HI half alone.
+half still to run therefore repeats that half alone. A split load turns to
+its HI half first at most once, and it never turns back.
 
-The oldest load in the load queue always finds a buffer. Every other load
-takes one only while both are free, so at most one buffer is held by a
-load that was not the oldest when it took it, and the oldest load keeps
-its own buffer until it completes. The loads that it may wait for are
+The oldest load not yet complete always finds a buffer. Another load takes
+the last free buffer only while the oldest one holds a buffer of its own,
+which it keeps until it completes. When the oldest load completes, the
+next one becomes the oldest, and either it holds a buffer or the buffer
+just freed is free for it. The loads that the oldest load may wait for are
 older stores and their producers, none of which needs a buffer.
 
 The frontier store always finds an upper-page register in the same way. A

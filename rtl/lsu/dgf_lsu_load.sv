@@ -126,6 +126,7 @@ module dgf_lsu_load
     logic                       valid;
     pass_e                      pass;
     logic                       woken;
+    logic                       held;
     logic                       first;
     lq_id_t                     lq;
     sq_id_t                     sq;
@@ -158,9 +159,9 @@ module dgf_lsu_load
     return (pass == PASS_NORMAL) || (pass == PASS_SPLIT_HI);
   endfunction
 
-  // the lower half of a split load, issued or replayed
-  function automatic logic lower_pass(pass_e pass, logic [2:0] offset, mem_size_e size);
-    return (pass == PASS_NORMAL) && crosses(offset, size);
+  // the first half of a split load to run, whose result waits in a buffer for the other one
+  function automatic logic first_half(pass_e pass, logic held, logic [2:0] offset, mem_size_e size);
+    return translated(pass) && crosses(offset, size) && !held;
   endfunction
 
   function automatic logic dies(pass_e pass, lq_id_t lq, logic kill_now, lq_id_t kill_id,
@@ -187,6 +188,7 @@ module dgf_lsu_load
       pending.valid <= announce;
     end
     pending.first <= 1'b0;
+    pending.held  <= replay.held && !atomic_pass;
     pending.bad   <= 1'b0;
     pending.cause <= EXC_STORE_ACCESS;
     pending.tval  <= atomic_tval;
@@ -243,6 +245,7 @@ module dgf_lsu_load
       ag.valid         = 1'b1;
       ag.pass          = PASS_NORMAL;
       ag.woken         = exec_ld.uop.pdst_valid;
+      ag.held          = 1'b0;
       ag.first         = 1'b1;
       ag.lq            = exec_ld.uop.lq;
       ag.sq            = exec_ld.uop.sq;
@@ -446,9 +449,10 @@ module dgf_lsu_load
     stop.state = LQ_SLEEP;
     stop.reason = dc2_reason;
     stop.head_op = dc2_head_op;
-    // the lower half stays in its buffer, and so does a mark on its bytes
-    stop.phase = (dc2.pass == PASS_SPLIT_HI);
-    stop.clear_mark = (dc2.pass != PASS_SPLIT_HI);
+    // the other half stays in its buffer, and so does a mark on its bytes
+    stop.phase = dc2.held;
+    stop.upper = (dc2.pass == PASS_SPLIT_HI) ^ dc2.held;
+    stop.clear_mark = !dc2.held;
     stop.wait_tag = forward_std_sq;
 
     go = 1'b0;
@@ -472,6 +476,13 @@ module dgf_lsu_load
     end else if (forward_std) begin
       stop.valid  = 1'b1;
       stop.reason = WAIT_STD;
+    end else if (need_cache && dc_miss && first_half(
+            dc2.pass, dc2.held, dc2.vaddr[2:0], dc2.size
+        ) && (dc2.pass == PASS_NORMAL)) begin
+      // the upper half runs while the lower line is filled, so the two misses overlap
+      stop.valid = 1'b1;
+      stop.state = LQ_READY;
+      stop.upper = 1'b1;
     end else if (need_cache && dc_miss) begin
       stop.valid = 1'b1;
       stop.reason = WAIT_FILL;
@@ -489,8 +500,8 @@ module dgf_lsu_load
   assign set_wait_event = stop.valid && dc2_sleep && (dc2_reason == WAIT_STA);
   assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
   // the issued pass of a split load returns only its lower half
-  assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault || lower_pass(
-      dc2.pass, dc2.vaddr[2:0], dc2.size
+  assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault || first_half(
+      dc2.pass, dc2.held, dc2.vaddr[2:0], dc2.size
   ));
   assign load_cancel_pdst = dc2.pdst;
   assign load_cancel_fp = dc2.pdst_fp;
@@ -503,7 +514,7 @@ module dgf_lsu_load
   logic [7:0] dc3_forward_lanes;
   xlen_t dc3_forward_data;
   logic dc3_live;
-  logic dc3_lower;
+  logic dc3_first;
   xlen_t split_buffer;
   xlen_t merged;
   xlen_t value;
@@ -519,7 +530,7 @@ module dgf_lsu_load
   end
 
   assign dc3_live  = dc3.valid && !dies(dc3.pass, dc3.lq, kill_valid, kill_lq, flush);
-  assign dc3_lower = lower_pass(dc3.pass, dc3.vaddr[2:0], dc3.size) && !dc3_fault;
+  assign dc3_first = first_half(dc3.pass, dc3.held, dc3.vaddr[2:0], dc3.size) && !dc3_fault;
 
   always_comb begin
     logic [2*XLEN-1:0] pair;
@@ -528,8 +539,10 @@ module dgf_lsu_load
       merged[b*8+:8] = dc3_forward_lanes[b] ? dc3_forward_data[b*8+:8] : dc_data[b*8+:8];
     end
     offset = dc3.vaddr[2:0];
-    pair   = {merged, (dc3.pass == PASS_SPLIT_HI) ? split_buffer : merged};
-    value  = 64'(pair >> {offset, 3'b000});
+    if (!dc3.held) pair = {merged, merged};
+    else if (dc3.pass == PASS_SPLIT_HI) pair = {merged, split_buffer};
+    else pair = {split_buffer, merged};
+    value = 64'(pair >> {offset, 3'b000});
     if (dc3.pass == PASS_HEAD_DATA || dc3.pass == PASS_ATOMIC) value = head_data;
     result = extend_load(value, dc3.size, dc3.unsigned_load, dc3.pdst_fp);
   end
@@ -538,7 +551,7 @@ module dgf_lsu_load
   logic fails;
 
   assign fails = dc3_fault || (dc3.pass == PASS_FAULT) || (dc3.pass == PASS_ATOMIC && dc3.bad);
-  assign completes = dc3_live && !dc3_lower;
+  assign completes = dc3_live && !dc3_first;
 
   // split buffers
   logic [SPLIT_BUFFERS-1:0] buffer_valid;
@@ -546,6 +559,7 @@ module dgf_lsu_load
   xlen_t [SPLIT_BUFFERS-1:0] buffer_data;
   logic [SPLIT_BUFFERS-1:0] buffer_pick;
   logic buffer_take;
+  logic dc3_releases;
   logic [$clog2(SPLIT_BUFFERS+1)-1:0] buffer_free_count;
 
   always_comb begin
@@ -560,9 +574,11 @@ module dgf_lsu_load
     end
   end
 
+  // an atomic pass carries no load-queue entry of its own
+  assign dc3_releases = completes && (dc3.pass != PASS_ATOMIC);
   assign split_room = (buffer_free_count >= 2);
   assign split_free = (buffer_free_count != 0);
-  assign buffer_take = dc3_live && dc3_lower &&
+  assign buffer_take = dc3_live && dc3_first &&
       (split_room || (split_free && split_allowed[dc3.lq.idx]));
 
   always_comb begin
@@ -579,7 +595,7 @@ module dgf_lsu_load
       end else if (buffer_valid[b]) begin
         if ((kill_valid && !lq_before(
                 buffer_owner[b], kill_lq
-            )) || (completes && (buffer_owner[b].idx == dc3.lq.idx))) begin
+            )) || (dc3_releases && (buffer_owner[b].idx == dc3.lq.idx))) begin
           buffer_valid[b] <= 1'b0;
         end
       end else if (buffer_take && buffer_pick[b]) begin
@@ -617,18 +633,19 @@ module dgf_lsu_load
     update[1]            = '0;
     update[1].valid      = dc3_live && (dc3.pass != PASS_ATOMIC);
     update[1].lq         = dc3.lq.idx;
-    update[1].state      = dc3_lower ? LQ_READY : LQ_DONE;
+    update[1].state      = dc3_first ? LQ_READY : LQ_DONE;
     update[1].phase      = buffer_take;
+    update[1].upper      = (dc3.pass == PASS_SPLIT_HI);
     update[1].reason     = WAIT_STA;
-    // a lower half that found no buffer is read again, so an earlier mark no longer holds
-    update[1].clear_mark = dc3_lower && !buffer_take;
+    // a half that found no buffer is read again, so an earlier mark no longer holds
+    update[1].clear_mark = dc3_first && !buffer_take;
   end
 
   // stages the store address search looks at
   assign pipe_valid = {
-    dc3.valid && translated(dc3.pass),
-    dc2.valid && translated(dc2.pass),
-    dc1.valid && translated(dc1.pass)
+    dc3.valid && (dc3.pass == PASS_NORMAL),
+    dc2.valid && (dc2.pass == PASS_NORMAL),
+    dc1.valid && (dc1.pass == PASS_NORMAL)
   };
   assign pipe_hi = {
     dc3.valid && (dc3.pass == PASS_SPLIT_HI),

@@ -83,6 +83,7 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0][SQ_IDX_W:0] wait_tag;
   logic       [LQ_DEPTH-1:0]             head_op;
   logic       [LQ_DEPTH-1:0]             phase;
+  logic       [LQ_DEPTH-1:0]             upper_half;
   logic       [LQ_DEPTH-1:0]             head_data;
   logic       [LQ_DEPTH-1:0]             bus_error;
   logic       [LQ_DEPTH-1:0]             mark;
@@ -264,11 +265,11 @@ module dgf_lsu_lq
     replay.pc_hash       = pc_hash[r];
     if (bus_error[r]) replay.pass = PASS_FAULT;
     else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
-    else if (phase[r]) replay.pass = PASS_SPLIT_HI;
+    else if (crossing[r] && (phase[r] ^ upper_half[r])) replay.pass = PASS_SPLIT_HI;
     else replay.pass = PASS_NORMAL;
+    replay.held = phase[r];
     replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r] && !crossing[r]) ||
-                                     replay.pass == PASS_SPLIT_HI ||
-                                     replay.pass == PASS_HEAD_DATA);
+                                     (crossing[r] && phase[r]) || replay.pass == PASS_HEAD_DATA);
   end
 
   // complete loads, as commit expects them
@@ -278,9 +279,8 @@ module dgf_lsu_lq
     for (int e = 0; e < LQ_DEPTH; e++) done_mask[e] = (state[e] == LQ_DONE);
   end
 
-  // search by a store address: younger loads that already have their bytes. The lower half
-  // of a split load has them from its pass on and while it sits in a buffer, the upper half
-  // from its own pass on.
+  // search by a store address: younger loads that already have their bytes. Each half of a
+  // split load has them from its own pass on and while it sits in a buffer.
   logic [LQ_DEPTH-1:0] hit;
   logic [LQ_DEPTH-1:0] match;
   logic [LQ_DEPTH-1:0] in_pipe;
@@ -313,8 +313,8 @@ module dgf_lsu_lq
       upper_same = ((offset == key_down) && |(upper_lanes & search_lanes)) ||
           ((offset == search_key) && |(upper_lanes & search_hi_lanes));
       match[e] = valid[e] && has_addr[e] && sq_before(search_sq, sq[e]) &&
-          ((lower_same && (done_mask[e] || in_pipe[e] || phase[e])) ||
-           (upper_same && (done_mask[e] || in_pipe_hi[e])));
+          ((lower_same && (done_mask[e] || in_pipe[e] || (phase[e] && !upper_half[e]))) ||
+           (upper_same && (done_mask[e] || in_pipe_hi[e] || (phase[e] && upper_half[e]))));
       hit[e] = search_valid && match[e];
     end
   end
@@ -364,18 +364,19 @@ module dgf_lsu_lq
       if (!rst_n) begin
         valid[e] <= 1'b0;
       end else if (allocated[e]) begin
-        valid[e]     <= 1'b1;
-        state[e]     <= LQ_IDLE;
-        reason[e]    <= WAIT_STA;
-        head_op[e]   <= 1'b0;
-        phase[e]     <= 1'b0;
-        head_data[e] <= 1'b0;
-        bus_error[e] <= 1'b0;
-        mark[e]      <= 1'b0;
-        has_addr[e]  <= 1'b0;
-        named[e]     <= 1'b0;
-        set_held[e]  <= 1'b0;
-        data_held[e] <= 1'b0;
+        valid[e]      <= 1'b1;
+        state[e]      <= LQ_IDLE;
+        reason[e]     <= WAIT_STA;
+        head_op[e]    <= 1'b0;
+        phase[e]      <= 1'b0;
+        upper_half[e] <= 1'b0;
+        head_data[e]  <= 1'b0;
+        bus_error[e]  <= 1'b0;
+        mark[e]       <= 1'b0;
+        has_addr[e]   <= 1'b0;
+        named[e]      <= 1'b0;
+        set_held[e]   <= 1'b0;
+        data_held[e]  <= 1'b0;
       end else if (killed[e] || released[e]) begin
         valid[e] <= 1'b0;
       end else begin
@@ -389,12 +390,13 @@ module dgf_lsu_lq
         if (held_data && (update[0].lq == lq_idx_t'(e))) data_held[e] <= 1'b1;
 
         if (updated[e]) begin
-          state[e]     <= written[e].state;
-          reason[e]    <= written[e].reason;
-          wait_tag[e]  <= written[e].wait_tag;
-          head_op[e]   <= written[e].head_op;
-          phase[e]     <= written[e].phase;
-          head_data[e] <= 1'b0;
+          state[e]      <= written[e].state;
+          reason[e]     <= written[e].reason;
+          wait_tag[e]   <= written[e].wait_tag;
+          head_op[e]    <= written[e].head_op;
+          phase[e]      <= written[e].phase;
+          upper_half[e] <= written[e].upper;
+          head_data[e]  <= 1'b0;
           if (written[e].clear_mark) mark[e] <= 1'b0;
           // a fill that lands as the miss is reported wakes the load at once
           if (written[e].state == LQ_SLEEP && written[e].reason == WAIT_FILL && refill_valid &&

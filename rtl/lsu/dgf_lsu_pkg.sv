@@ -13,7 +13,7 @@ package dgf_lsu_pkg;
   localparam int SSIT_CLEAR_W = 16;
 
   // misaligned split
-  localparam int SPLIT_BUFFERS = 2;
+  localparam int SPLIT_BUFFERS = 4;
   localparam int UPPER_PAGES = 2;
   localparam int UPPER_PAGE_W = $clog2(UPPER_PAGES);
 
@@ -82,6 +82,7 @@ package dgf_lsu_pkg;
     logic [SQ_IDX_W:0]   wait_tag;
     logic                head_op;
     logic                phase;
+    logic                upper;
     logic                clear_mark;
   } lq_update_t;
 
@@ -117,6 +118,7 @@ package dgf_lsu_pkg;
     sq_id_t             sq;
     logic [7:0]         pc_hash;
     logic               woken;
+    logic               held;
   } lq_replay_t;
 
   // the store-address pass result written into the store queue
