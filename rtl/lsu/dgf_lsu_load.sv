@@ -499,7 +499,7 @@ module dgf_lsu_load
   assign update[0] = stop;
   assign set_wait_event = stop.valid && dc2_sleep && (dc2_reason == WAIT_STA);
   assign data_wait_event = stop.valid && (stop.reason == WAIT_STD);
-  // the issued pass of a split load returns only its lower half
+  // the first half of a split load writes no register
   assign load_cancel = dc2.valid && dc2.woken && (!go || dc2_fault || first_half(
       dc2.pass, dc2.held, dc2.vaddr[2:0], dc2.size
   ));
@@ -560,6 +560,7 @@ module dgf_lsu_load
   logic [SPLIT_BUFFERS-1:0] buffer_pick;
   logic buffer_take;
   logic dc3_releases;
+  logic [SPLIT_BUFFERS-1:0] buffer_release;
   logic [$clog2(SPLIT_BUFFERS+1)-1:0] buffer_free_count;
 
   always_comb begin
@@ -582,6 +583,13 @@ module dgf_lsu_load
       (split_room || (split_free && split_allowed[dc3.lq.idx]));
 
   always_comb begin
+    for (int b = 0; b < SPLIT_BUFFERS; b++) begin
+      buffer_release[b] = (kill_valid && !lq_before(buffer_owner[b], kill_lq)) ||
+          (dc3_releases && (buffer_owner[b].idx == dc3.lq.idx));
+    end
+  end
+
+  always_comb begin
     split_buffer = '0;
     for (int b = 0; b < SPLIT_BUFFERS; b++) begin
       if (buffer_valid[b] && (buffer_owner[b].idx == dc3.lq.idx)) split_buffer = buffer_data[b];
@@ -593,11 +601,7 @@ module dgf_lsu_load
       if (!rst_n || flush) begin
         buffer_valid[b] <= 1'b0;
       end else if (buffer_valid[b]) begin
-        if ((kill_valid && !lq_before(
-                buffer_owner[b], kill_lq
-            )) || (dc3_releases && (buffer_owner[b].idx == dc3.lq.idx))) begin
-          buffer_valid[b] <= 1'b0;
-        end
+        if (buffer_release[b]) buffer_valid[b] <= 1'b0;
       end else if (buffer_take && buffer_pick[b]) begin
         buffer_valid[b] <= 1'b1;
       end

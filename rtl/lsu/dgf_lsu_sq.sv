@@ -443,10 +443,10 @@ module dgf_lsu_sq
     return (upper_free_count >= 2) || ((upper_free_count != 0) && (frontier.idx == index));
   endfunction
 
-  assign upper_take = sta.valid && (sta.pass == SPASS_SPLIT_HI) && (sta.wait_kind == STA_SPLIT) &&
-      upper_room(
-      sta.sq
-  );
+  logic upper_kept;
+
+  assign upper_kept = sta.valid && (sta.pass == SPASS_SPLIT_HI) && (sta.wait_kind == STA_SPLIT);
+  assign upper_take = upper_kept && upper_room(sta.sq);
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < UPPER_PAGES; r++) begin
