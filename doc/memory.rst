@@ -305,8 +305,8 @@ neighbours. Its LO bytes stay matched by the store-queue search until the
 LO write has landed, and its HI bytes until the HI write has landed. The
 HI write is sent only after the LO write has landed, because writes to
 two lines can land in either order. A younger store to the LO line can
-still land before the HI write. A STA searches
-the load queue in both of its doublewords.
+still land before the HI write. A STA searches the load queue in both of
+its doublewords.
 
 Forward progress
 ^^^^^^^^^^^^^^^^
@@ -318,17 +318,18 @@ the load at the ROB head in the end. A DTLB miss, a nack or a miss of the
 half still to run therefore repeats that half alone. A split load turns to
 its HI half first at most once, and it never turns back.
 
-The oldest load not yet complete always finds a buffer. Another load takes
-the last free buffer only while the oldest one holds a buffer of its own,
-which it keeps until it completes. When the oldest load completes, the
-next one becomes the oldest, and either it holds a buffer or the buffer
-just freed is free for it. The loads that the oldest load may wait for are
-older stores and their producers, none of which needs a buffer.
+The oldest load not yet complete always finds a buffer, because it either
+holds one or one is free. Another load takes the last free buffer only
+while the oldest load holds one of its own, which it frees when it
+completes. When the oldest load completes, the next one becomes the oldest
+and finds either its own buffer or a free one. The loads that the oldest
+load may wait for are older stores and their producers, none of which
+needs a buffer.
 
-The frontier store always finds an upper-page register in the same way. A
-store younger than the frontier holds a register only if it took it while
-both were free, so at most one is held so. A register held by an older
-store is freed when that store drains, which needs no younger instruction.
+The frontier store always finds an upper-page register in the same way.
+Stores younger than the frontier took their registers while both were
+free, so they hold at most one, and a register held by an older store is
+freed when that store drains, which needs no younger instruction.
 
 Store drain
 ~~~~~~~~~~~
