@@ -99,8 +99,8 @@ Violations
 ~~~~~~~~~~
 
 Every STA that completes searches the load queue as stated above. This
-includes the STA of SC and of AMOs, and the second pass of a split store,
-which searches both doublewords. A load matches when any byte it read,
+includes the STA of SC and of AMOs, and the pass that makes the address
+of a split store known, which searches both doublewords. A load matches when any byte it read,
 from the cache or forwarded, is written by the store. The page number is
 not compared, so a match in another page costs a refetch but is never
 missed. The oldest matching load is marked and completes with the replay
@@ -160,12 +160,176 @@ a cycle, the event is pulsed in the following cycles, once a cycle.
 Misaligned accesses
 ~~~~~~~~~~~~~~~~~~~
 
-A load or store to main memory that crosses a doubleword waits until it
-is the oldest macro-op and then runs as two passes, the lower doubleword
-first. Each half is translated and checked on its own. A fault in either
-half of a store faults the whole store before any byte becomes drainable,
-and ``xtval`` holds the lowest address of the half that failed. A
-misaligned access to an I/O region takes an access fault.
+A load or store to main memory that crosses a doubleword is split into two
+halves, the lower doubleword (LO) and the upper one (HI). Both halves run in
+the LD or ST pipe as soon as they are ready, whether the access crosses a
+line or a page, and neither waits for the ROB head except to set a D bit.
+An access inside one doubleword is not split. A misaligned access to an I/O
+region takes an access fault, and so does a split access with either half
+in an I/O region.
+
+A half that has finished keeps its result until the access completes or is
+killed. A split load keeps the doubleword of its first half in a split
+buffer, and a store that crosses a page keeps the translation or fault of
+its upper page in an upper-page register. A half that stops is repeated
+alone, and the other half is never repeated because of it.
+
+.. list-table:: State of split accesses
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - State
+     - Bits
+     - Contents
+   * - ``phase``, ``upper_half``, each load-queue entry
+     - 2
+     - One half of the load is held in a split buffer, and which one.
+   * - Split buffer, four in the LD pipe
+     - 1 + 7 + 64
+     - Valid bit, owner's load-queue ID with its wrap bit, and the
+       doubleword of the half that finished first, with the forwarded
+       bytes merged in.
+   * - ``page_held``, ``page_slot``, each store-queue entry
+     - 2
+     - The store owns an upper-page register, and which one.
+   * - ``half_landed``, each store-queue entry
+     - 1
+     - The drain has landed the LO write of a split store.
+   * - Upper-page register, two in the store queue
+     - 1 + 5 + 28 + 3
+     - Valid bit, owner's store-queue index, physical page number of the
+       upper page, and its fault, page-fault and I/O flags.
+
+Split loads
+^^^^^^^^^^^
+
+A split load makes two passes through the LD pipe, one for each half. Each
+pass translates its own page, searches the store queue with its own lanes,
+forwards per byte and reads the cache as an aligned load does. The first
+pass to finish keeps its merged doubleword (cache bytes and forwarded
+bytes) in a split buffer, and the other pass merges its own doubleword with
+the buffer, writes the register and completes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Entry bits
+     - Next pass
+   * - ``phase`` clear, ``upper_half`` clear
+     - LO, as the issued pass or as a replay. It waits for a named store as
+       any load does. The wakeup that issue sent is cancelled in DC2.
+   * - ``phase`` clear, ``upper_half`` set
+     - HI, set when a LO pass with no half kept misses in the D-cache. The
+       entry is then ready at once instead of waiting for the refill, so
+       the misses of the two lines overlap.
+   * - ``phase`` set, ``upper_half`` clear
+     - HI, with the LO doubleword in a buffer. The replay announces the
+       wakeup of the load's dependents.
+   * - ``phase`` set, ``upper_half`` set
+     - LO, with the HI doubleword in a buffer. The replay announces the
+       wakeup.
+
+A first pass that reaches DC3 without a fault takes a free buffer, sets
+``phase`` and leaves the entry ready at once. It takes the buffer when two
+are free, or when one is free and its load is the oldest load not yet
+complete, or when that oldest load already holds a buffer. Otherwise it
+keeps nothing, the entry is ready again with ``phase`` clear, and the
+replay select passes over it until a buffer is free for it. A pass that
+stops while the other half is kept sleeps with ``phase`` set, and only that
+pass is repeated. A buffer is freed when its load completes, with or
+without a fault, and when its load is killed or flushed.
+
+A fault of the LO half completes the load with ``xtval`` holding the
+access address, and a fault of the HI half with ``xtval`` holding the first
+byte of the upper page. A HI pass runs only after the LO pass has found its
+translation without a fault, so a LO fault is always taken first. The two
+halves of an access that does not cross a page share their translation, so
+only a LO fault occurs there.
+
+A STA searches a split load in both doublewords. Each half matches from the
+DC1 cycle of its own pass on and while it is kept in a buffer. A mark set
+while a half is kept survives a stop of the other pass and is reported when
+the load completes. A pass that finds no buffer clears the mark, because
+its half is read again.
+
+Split stores
+^^^^^^^^^^^^
+
+A split store whose halves lie in one page makes one address pass. One
+DTLB lookup translates and checks both halves, because translation and PMP
+work on 4 KiB pages. The pass writes the physical address of the LO half,
+and the HI half is the next doubleword of the page.
+
+A split store that crosses a page makes its address passes in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Pass
+     - Action
+   * - first
+     - The issued pass computes the address, keeps the store-set order and
+       waits with ``STA_SPLIT`` without a DTLB lookup.
+   * - HI
+     - A retry translates the upper page. Its page number and any fault or
+       I/O flag are written into an upper-page register in SA2, and the
+       entry waits with ``STA_SPLIT`` again. Nothing becomes visible to
+       loads.
+   * - LO
+     - A retry translates the lower page and decides the fault of the
+       whole store. Without a fault it writes the lower physical address,
+       the address becomes known, and from then on the store-queue search,
+       forwarding, wakes and the load-queue search all see both halves.
+
+The HI pass takes a register in SA2 when both registers are free, or when
+one is free and its store is the oldest store whose address is unknown
+(the frontier). Otherwise it keeps nothing and repeats the HI pass. The
+retry select offers the HI pass of an entry only while a register is free
+for it, the LO pass at once, and a pass after a DTLB miss once no walk is
+pending. A half whose page needs its D bit set waits with ``STA_DIRTY``
+until the store is at the ROB head, and its retry then asks the DTLB for
+the D bit. A register is freed when the HI write of its store lands and
+when its store is killed or flushed.
+
+The faults of a split store are checked in this order, and the first one
+found is taken: the range of the full address, a page or access fault of
+the LO half, an I/O LO half, a fault of the HI half, an I/O HI half.
+``xtval`` holds the access address for the LO half and the first byte of
+the upper page for the HI half. A faulting store never makes its address
+known, so no byte of it is forwarded or drained.
+
+A split store drains as two writes, LO first, and is never merged with its
+neighbours. Its LO bytes stay matched by the store-queue search until the
+LO write has landed, and its HI bytes until the HI write has landed. The
+HI write is sent only after the LO write has landed, because writes to
+two lines can land in either order. A younger store to the LO line can
+still land before the HI write. A STA searches the load queue in both of
+its doublewords.
+
+Forward progress
+^^^^^^^^^^^^^^^^
+
+Because a finished half keeps its result, each half of the oldest access
+is served by the rules for aligned accesses. The DTLB keeps the answer to
+the oldest access's miss until that access uses it, and the D-cache serves
+the load at the ROB head in the end. A DTLB miss, a nack or a miss of the
+half still to run therefore repeats that half alone. A split load turns to
+its HI half first at most once, and it never turns back.
+
+The oldest load not yet complete always finds a buffer, because it either
+holds one or one is free. Another load takes the last free buffer only
+while the oldest load holds one of its own, which it frees when it
+completes. When the oldest load completes, the next one becomes the oldest
+and finds either its own buffer or a free one. The loads that the oldest
+load may wait for are older stores and their producers, none of which
+needs a buffer.
+
+The frontier store always finds an upper-page register in the same way.
+Stores younger than the frontier took their registers while both were
+free, so they hold at most one, and a register held by an older store is
+freed when that store drains, which needs no younger instruction.
 
 Store drain
 ~~~~~~~~~~~
@@ -804,9 +968,8 @@ The model checks that:
 Split-store model
 ~~~~~~~~~~~~~~~~~
 
-``dgf_lsu_split.m`` checks a split of misaligned accesses in the LD and
-ST pipes, without waiting for the ROB head, which the RTL does not have
-yet (a crossing access runs at the head as stated above). It runs a loop
+``dgf_lsu_split.m`` checks the split of misaligned accesses in the LD and
+ST pipes, without waiting for the ROB head. It runs a loop
 of three static instructions: a plain store to either of two doublewords
 (LO and HI) and a split store that writes both, in either order, then a
 load that reads LO, HI or both as a split load. Two doublewords are the
@@ -921,9 +1084,9 @@ needs a later instruction to end. It does not check that a trained pair
 stops violating after a clear of the ID table, nor any interval.
 
 The split-store model has one load, so two split loads never compete for
-the split buffer, and it leaves out the DTLB and its retries, byte masks
-within a doubleword, the drain pipeline and merging, and a HI pass that
-stops and repeats the LO pass.
+the split buffers, and it leaves out the DTLB and its retries, the
+upper-page registers, byte masks within a doubleword, and the drain
+pipeline and merging.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
