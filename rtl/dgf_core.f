@@ -84,6 +84,7 @@ rtl/fpu/dgf_fpu_fma.sv
 rtl/fpu/dgf_fpu_fp1.sv
 rtl/fpu/dgf_fpu_round.sv
 rtl/fpu/dgf_fpu_csa_tree.sv
+rtl/fpu/dgf_fpu_adder.sv
 rtl/lsu/dgf_lsu.sv
 rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv

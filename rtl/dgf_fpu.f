@@ -10,6 +10,7 @@ rtl/fpu/dgf_fpu_pkg.sv
 rtl/common/dgf_srt_digit.sv
 rtl/fpu/dgf_fpu_round.sv
 rtl/fpu/dgf_fpu_csa_tree.sv
+rtl/fpu/dgf_fpu_adder.sv
 rtl/fpu/dgf_fpu_fma.sv
 rtl/fpu/dgf_fpu_div.sv
 rtl/fpu/dgf_fpu_fp1.sv

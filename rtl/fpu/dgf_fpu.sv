@@ -61,10 +61,15 @@ module dgf_fpu
     int_port[IWB_SHARED] = wb_shared.data;
   end
 
+  // a flat and-or of one-hot selects, so the port decode does not sit in front of a mux tree
   function automatic xlen_t fp_operand(xlen_t value, logic bypass, logic [2:0] port,
                                        xlen_t [NUM_FP_WB-1:0] ports);
-    if (!bypass) return value;
-    return (port < 3'(NUM_FP_WB)) ? ports[port[1:0]] : '0;
+    xlen_t picked;
+    picked = bypass ? '0 : value;
+    for (int w = 0; w < NUM_FP_WB; w++) begin
+      picked |= (bypass && port == 3'(w)) ? ports[w] : '0;
+    end
+    return picked;
   endfunction
 
   xlen_t fp0_a;
@@ -79,8 +84,13 @@ module dgf_fpu
   assign fp0_c = fp_operand(exec_fp0.src3, exec_fp0.src3_bypass, exec_fp0.src3_port, fp_port);
   assign fp1_a = fp_operand(exec_fp1.src1, exec_fp1.src1_bypass, exec_fp1.src1_port, fp_port);
   assign fp1_b = fp_operand(exec_fp1.src2, exec_fp1.src2_bypass, exec_fp1.src2_port, fp_port);
-  assign i2f_x = !exec_i2f.src1_bypass ? exec_i2f.src1 :
-      (exec_i2f.src1_port < 3'(NUM_INT_WB)) ? int_port[exec_i2f.src1_port] : '0;
+
+  always_comb begin
+    i2f_x = exec_i2f.src1_bypass ? '0 : exec_i2f.src1;
+    for (int w = 0; w < NUM_INT_WB; w++) begin
+      i2f_x |= (exec_i2f.src1_bypass && exec_i2f.src1_port == 3'(w)) ? int_port[w] : '0;
+    end
+  end
 
   fpu_tag_t fp0_tag;
   fpu_tag_t fp1_tag_in;

@@ -185,12 +185,8 @@ module dgf_fpu_fp1
   // add, stage 1: order by exponent and align the smaller operand
 
   // a subnormal's field counts as one
-  function automatic fp_exp_t exponent_difference(logic [10:0] x, logic [10:0] y);
-    logic [10:0] x_field;
-    logic [10:0] y_field;
-    x_field = (x == '0) ? 11'd1 : x;
-    y_field = (y == '0) ? 11'd1 : y;
-    return fp_exp_t'({3'd0, x_field}) - fp_exp_t'({3'd0, y_field});
+  function automatic fp_exp_t exponent_field(logic [10:0] x);
+    return fp_exp_t'({3'd0, (x == '0) ? 11'd1 : x});
   endfunction
 
   typedef struct packed {
@@ -207,6 +203,21 @@ module dgf_fpu_fp1
   } add_t;
 
   add_t add;
+  fp_exp_t field_double_a;
+  fp_exp_t field_double_b;
+  fp_exp_t field_single_a;
+  fp_exp_t field_single_b;
+  fp_exp_t [1:0] difference_double;
+  fp_exp_t [1:0] difference_single;
+
+  assign field_double_a = exponent_field(ex_a[62:52]);
+  assign field_double_b = exponent_field(ex_b[62:52]);
+  assign field_single_a = exponent_field({3'd0, ex_a[30:23]});
+  assign field_single_b = exponent_field({3'd0, ex_b[30:23]});
+  assign difference_double[0] = field_double_a - field_double_b;
+  assign difference_double[1] = field_double_b - field_double_a;
+  assign difference_single[0] = field_single_a - field_single_b;
+  assign difference_single[1] = field_single_b - field_single_a;
 
   always_comb begin
     // the class flags were used above; only sign, exponent and significand move on
@@ -219,6 +230,8 @@ module dgf_fpu_fp1
     fp_exp_t a_minus_b;
     fp_exp_t b_minus_a;
     fp_exp_t distance;
+    logic far;
+    logic [5:0] amount;
     logic [55:0] aligned;
     logic [55:0] lost_mask;
     fp_value_t bn_data;
@@ -227,15 +240,15 @@ module dgf_fpu_fp1
     bn_data = b_data;
     bn_data.sign = bn.sign;
 
-    // both differences are formed at once from the biased fields of each format, and the
-    // sign of one orders the operands, so neither a compare nor the bias sits ahead of the
-    // subtract
+    // both differences are formed from the biased fields of both formats at once, and the
+    // sign of one orders the operands, so neither a compare, the bias nor the format decode
+    // sits ahead of the subtract
     if (ex_fmt == FMT_D) begin
-      a_minus_b = exponent_difference(ex_a[62:52], ex_b[62:52]);
-      b_minus_a = exponent_difference(ex_b[62:52], ex_a[62:52]);
+      a_minus_b = difference_double[0];
+      b_minus_a = difference_double[1];
     end else begin
-      a_minus_b = exponent_difference({3'd0, ex_a[30:23]}, {3'd0, ex_b[30:23]});
-      b_minus_a = exponent_difference({3'd0, ex_b[30:23]}, {3'd0, ex_a[30:23]});
+      a_minus_b = difference_single[0];
+      b_minus_a = difference_single[1];
     end
     if (!a_minus_b[EXP_W-1]) begin
       x = a_data;
@@ -246,9 +259,12 @@ module dgf_fpu_fp1
       y = a_data;
       distance = b_minus_a;
     end
-    if (distance > fp_exp_t'(56)) distance = fp_exp_t'(56);
-    aligned = {y.mant, 3'b0} >> distance;
-    lost_mask = ~({56{1'b1}} << distance);
+    // a distance of 56 or more shifts everything out, so the low six bits drive the
+    // shifter and the rest only clear its output
+    far = |distance[EXP_W-1:6];
+    amount = distance[5:0];
+    aligned = far ? '0 : ({y.mant, 3'b0} >> amount);
+    lost_mask = far ? '1 : ~({56{1'b1}} << amount);
     add.sign_greater = x.sign;
     add.sign_lesser = y.sign;
     add.exp_greater = x.exp;
@@ -314,7 +330,8 @@ module dgf_fpu_fp1
     i2f.move = i2f_op == FP_MV_F_X;
     i2f.moved = (i2f_fmt == FMT_D) ? i2f_x : {32'hffff_ffff, i2f_x[31:0]};
     i2f.sign = signed_kind && value[63];
-    i2f.magnitude = i2f.sign ? -value : value;
+    // negate by flipping every bit above the lowest one, from the prefix tree
+    i2f.magnitude = value ^ ((prefix_or(value) << 1) & {XLEN{i2f.sign}});
     i2f.fmt = i2f_fmt;
     i2f.rm = i2f_rm;
   end
@@ -335,30 +352,50 @@ module dgf_fpu_fp1
 
   // add, stage 2: add, normalize
   fp_round_t add_round;
+  logic add_subtract;
+  logic [56:0] add_plain;
+  logic [56:0] add_plus_one;
+
+  // a subtraction adds the inverted lesser operand, and a borrowed result is the inverse of
+  // the plain sum, so one adder serves both orders
+  assign add_subtract = add_q.sign_greater != add_q.sign_lesser;
+
+  dgf_fpu_adder #(
+      .WIDTH(56)
+  ) u_add (
+      .a           (add_q.greater),
+      .b           (add_subtract ? ~add_q.lesser : add_q.lesser),
+      .sum         (add_plain),
+      .sum_plus_one(add_plus_one)
+  );
 
   always_comb begin
     logic [56:0] sum;
-    logic [56:0] difference;
     logic sign;
-    logic [6:0] leading;
+    logic zero;
     fp_exp_t limit;
+    logic [56:0] stop;
     logic [6:0] shift;
     logic [56:0] shifted;
-    difference = {1'b0, add_q.greater} - {1'b0, add_q.lesser};
     sign = add_q.sign_greater;
-    if (add_q.sign_greater == add_q.sign_lesser) begin
-      sum = {1'b0, add_q.greater} + {1'b0, add_q.lesser};
-    end else if (difference[56]) begin
-      sum  = {1'b0, add_q.lesser} - {1'b0, add_q.greater};
-      sign = add_q.sign_lesser;
+    if (!add_subtract) begin
+      sum = add_plain;
+    end else if (add_plus_one[56]) begin
+      sum = {1'b0, add_plus_one[55:0]};
     end else begin
-      sum = difference;
+      sum  = {1'b0, ~add_plain[55:0]};
+      sign = add_q.sign_lesser;
     end
-    if (sum == '0)
-      sign = (add_q.sign_greater == add_q.sign_lesser) ? add_q.sign_greater : (add_q.rm == RM_RDN);
-    leading = lzc64({sum, 7'd0});
+    // the zero test compares the operands rather than waiting for the sum
+    if (add_subtract) zero = add_q.greater == add_q.lesser;
+    else zero = (add_q.greater == '0) && (add_q.lesser == '0);
+    if (zero) sign = add_subtract ? (add_q.rm == RM_RDN) : add_q.sign_greater;
+    // a marker bit at the smallest exponent ends the count there, so the clamp needs no
+    // compare after the count
     limit = add_q.exp_greater + fp_exp_t'(1) - emin(add_q.fmt);
-    shift = (fp_exp_t'({7'd0, leading}) > limit) ? 7'(limit) : leading;
+    stop  = '0;
+    if (limit >= 0 && limit < fp_exp_t'(57)) stop[56-int'(limit)] = 1'b1;
+    shift = lzc64({sum | stop, 7'd0});
     shifted = sum << shift;
     add_round = '0;
     add_round.sign = sign;
@@ -533,8 +570,8 @@ module dgf_fpu_fp1
     logic fits;
     xlen_t value;
     xlen_t limit;
-    magnitude = {1'b0, f2i_q.integer_part} + 65'(f2i_q.up);
-    negated = ~f2i_q.integer_part + 64'(!f2i_q.up);
+    magnitude = increment64(f2i_q.integer_part, f2i_q.up);
+    negated = 64'(increment64(~f2i_q.integer_part, !f2i_q.up));
     value = f2i_q.sign ? negated : magnitude[63:0];
     case (f2i_q.kind)
       CVT_W: begin

@@ -143,13 +143,42 @@ package dgf_fpu_pkg;
     endcase
   endfunction
 
+  // leading zeros by a tree of pairs. A block's count has its top bit set only when the
+  // whole block is zero, so that bit alone steers each merge.
   function automatic logic [6:0] lzc64(logic [63:0] x);
-    logic [6:0] n;
-    n = 7'd64;
-    for (int i = 0; i < 64; i++) begin
-      if (x[i]) n = 7'(63 - i);
+    logic [63:0][6:0] count;
+    logic [6:0] half;
+    for (int i = 0; i < 64; i++) count[i] = {6'd0, !x[63-i]};
+    for (int level = 1; level <= 6; level++) begin
+      half = 7'd1 << (level - 1);
+      for (int i = 0; i < (64 >> level); i++) begin
+        if (!count[2*i][level-1]) count[i] = count[2*i];
+        else if (count[2*i+1][level-1]) count[i] = half << 1;
+        else count[i] = half | count[2*i+1];
+      end
     end
-    return n;
+    return count[0];
+  endfunction
+
+  // or of each bit with every bit below it, by a brent-kung tree
+  function automatic logic [63:0] prefix_or(logic [63:0] x);
+    logic [63:0] y;
+    y = x;
+    for (int level = 0; level < 6; level++) begin
+      for (int i = (2 << level) - 1; i < 64; i += 2 << level) y[i] = y[i] | y[i-(1<<level)];
+    end
+    for (int level = 4; level >= 0; level--) begin
+      for (int i = (3 << level) - 1; i < 64; i += 2 << level) y[i] = y[i] | y[i-(1<<level)];
+    end
+    return y;
+  endfunction
+
+  // x plus a carry in, with the carry out on top; the carries come from the prefix tree
+  // because a plain increment is built as a chain
+  function automatic logic [64:0] increment64(logic [63:0] x, logic carry_in);
+    logic [63:0] ones;
+    ones = ~prefix_or(~x);
+    return {carry_in & ones[63], x ^ ({ones[62:0], 1'b1} & {64{carry_in}})};
   endfunction
 
   function automatic fp_round_t special_result(xlen_t value, logic [4:0] flags);

@@ -50,7 +50,7 @@ module dgf_fpu_round
   end
 
   assign increment = round_up(in.rm, in.sign, kept[0], guard, rest);
-  assign sum = {1'b0, kept} + 54'(increment);
+  assign sum = 54'(increment64({11'd0, kept}, increment));
   assign carry = double ? sum[53] : sum[24];
   assign normal = double ? sum[52] : sum[23];
   assign exp_rounded = in.exp + fp_exp_t'(carry);
