@@ -60,7 +60,6 @@ module dgf_fpu_fma
   logic [ProductW-1:0] s1_product_sum;
   logic [ProductW-1:0] s1_product_carry;
   logic [MANT_W-1:0] s1_addend;
-  logic [7:0] s1_shift;
 
   // the alignment is worked out from the biased exponents for both formats at once, and the
   // format picks one at the end, because its decode fans out to every operand bit
@@ -139,7 +138,6 @@ module dgf_fpu_fma
     logic product_inf;
     logic inf_times_zero;
     logic inf_minus_inf;
-    align_t align;
     common_t d;
 
     a = unpack(in_a, in_fmt);
@@ -176,15 +174,8 @@ module dgf_fpu_fma
     else if (product_inf) d.special_value = infinity(in_fmt, d.sign_product);
     else d.special_value = infinity(in_fmt, d.sign_addend);
 
-    // alignment; a zero product or a dominant addend pins the addend at the top
-    align = (in_fmt == FMT_D) ? align_double : align_single;
-    if (align.product_zero || align.shift < 0) begin
-      s1_shift  = '0;
-      d.exp_top = align.addend_exp;
-    end else begin
-      s1_shift  = (align.shift > fp_exp_t'(ShiftMax)) ? 8'(ShiftMax) : 8'(align.shift);
-      d.exp_top = align.product_exp;
-    end
+    // the exponent of the top is picked in stage 2 with the alignment
+    d.exp_top = '0;
     s1 = d;
 
     s1_addend = c_data.mant;
@@ -211,20 +202,32 @@ module dgf_fpu_fma
   logic [ProductW-1:0] s2_product_sum_q;
   logic [ProductW-1:0] s2_product_carry_q;
   logic [MANT_W-1:0] s2_addend_q;
-  logic [7:0] s2_shift_q;
+  align_t s2_align_q;
 
   assign s1_tag = tag_cleared(in_tag, kill);
 
   logic [2*MANT_W-1:0] s2_product;
   logic [SumW-2:0] s2_aligned;
   logic s2_sticky;
+  common_t s2;
 
+  // a zero product or a dominant addend pins the addend at the top. Any distance from
+  // ShiftMax up leaves the addend wholly in the sticky bits, so eight bits drive the
+  // shifter and the rest only clear its output.
   always_comb begin
     logic [SumW-2+ShiftMax:0] wide;
+    logic dominant;
+    logic far;
+    logic [7:0] amount;
     s2_product = s2_product_sum_q + s2_product_carry_q;
-    wide = {s2_addend_q, (AddendLsb + ShiftMax)'(0)} >> s2_shift_q;
-    s2_aligned = wide[SumW-2+ShiftMax:ShiftMax];
-    s2_sticky = |wide[ShiftMax-1:0];
+    dominant = s2_align_q.product_zero || s2_align_q.shift < 0;
+    far = !dominant && (s2_align_q.shift[EXP_W-1:8] != '0);
+    amount = dominant ? 8'd0 : s2_align_q.shift[7:0];
+    wide = {s2_addend_q, (AddendLsb + ShiftMax)'(0)} >> amount;
+    s2_aligned = far ? '0 : wide[SumW-2+ShiftMax:ShiftMax];
+    s2_sticky = far ? (s2_addend_q != '0) : |wide[ShiftMax-1:0];
+    s2 = s2_q;
+    s2.exp_top = dominant ? s2_align_q.addend_exp : s2_align_q.product_exp;
   end
 
   // stage 3: add or subtract
@@ -288,9 +291,10 @@ module dgf_fpu_fma
   fp_exp_t s4_limit_q;
 
   fp_round_t s4_round;
+  logic [7:0] s4_shift;
 
-  // leading zeros by a tree of pairs over 256 bits. A block's count equals its width when
-  // the block is all zero, so the top bit of each count flags an empty block.
+  // leading zeros by a tree of pairs over 256 bits. A block's count has its top bit set
+  // only when the whole block is zero, so that bit alone steers each merge.
   function automatic logic [8:0] count_leading(logic [255:0] x);
     logic [255:0][8:0] count;
     logic [8:0] half;
@@ -298,29 +302,31 @@ module dgf_fpu_fma
     for (int level = 1; level <= 8; level++) begin
       half = 9'd1 << (level - 1);
       for (int i = 0; i < (256 >> level); i++) begin
-        if (count[2*i] != half) count[i] = count[2*i];
-        else if (count[2*i+1] == half) count[i] = half << 1;
+        if (!count[2*i][level-1]) count[i] = count[2*i];
+        else if (count[2*i+1][level-1]) count[i] = half << 1;
         else count[i] = half | count[2*i+1];
       end
     end
     return count[0];
   endfunction
 
+  // the sticky bit is read from the sum through a mask of the shift rather than from the
+  // shifted sum, and the shift comes off the exponent in stage 5, so neither waits behind
+  // the shifter
   always_comb begin
-    logic [SumW-1:0] stop;
-    logic [7:0] shift;
-    logic [SumW-1:0] shifted;
+    logic [ SumW-1:0] stop;
+    logic [SumW-65:0] below;
     // a marker bit at the smallest exponent ends the count there, so the clamp to the
     // limit needs no compare after the count
     stop = '0;
     if (s4_limit_q >= 0 && s4_limit_q < fp_exp_t'(SumW)) stop[SumW-1-int'(s4_limit_q)] = 1'b1;
-    shift = 8'(count_leading({s4_sum_q | stop, 1'b1, (255 - SumW)'(0)}));
-    if (s4_limit_q < 0) shift = 8'(s4_limit_q);
-    shifted = s4_sum_q << shift;
+    s4_shift = 8'(count_leading({s4_sum_q | stop, 1'b1, (255 - SumW)'(0)}));
+    if (s4_limit_q < 0) s4_shift = 8'(s4_limit_q);
+    for (int i = 0; i <= SumW - 65; i++) below[i] = 9'(i) + {1'b0, s4_shift} <= 9'(SumW - 65);
     s4_round.sign = s4_sign_q;
-    s4_round.exp = s4_q.exp_top + fp_exp_t'(1) - fp_exp_t'({6'd0, shift});
-    s4_round.mant = shifted[SumW-1-:64];
-    s4_round.sticky = |shifted[SumW-65:0] || s4_sticky_q;
+    s4_round.exp = s4_q.exp_top + fp_exp_t'(1);
+    s4_round.mant = 64'((s4_sum_q << s4_shift) >> (SumW - 64));
+    s4_round.sticky = |(s4_sum_q[SumW-65:0] & below) || s4_sticky_q;
     s4_round.fmt = s4_q.fmt;
     s4_round.rm = s4_q.rm;
     s4_round.special = s4_q.special;
@@ -332,11 +338,18 @@ module dgf_fpu_fma
   logic s5_valid_q;
   fpu_tag_t s5_tag_q;
   fp_round_t s5_q;
+  logic [7:0] s5_shift_q;
+  fp_round_t s5_round;
   xlen_t s5_result;
   logic [4:0] s5_flags;
 
+  always_comb begin
+    s5_round = s5_q;
+    s5_round.exp = s5_q.exp - fp_exp_t'({6'd0, s5_shift_q});
+  end
+
   dgf_fpu_round u_round (
-      .in    (s5_q),
+      .in    (s5_round),
       .result(s5_result),
       .flags (s5_flags)
   );
@@ -365,10 +378,10 @@ module dgf_fpu_fma
     s2_product_sum_q   <= s1_product_sum;
     s2_product_carry_q <= s1_product_carry;
     s2_addend_q        <= s1_addend;
-    s2_shift_q         <= s1_shift;
+    s2_align_q         <= (in_fmt == FMT_D) ? align_double : align_single;
 
     s3_tag_q           <= tag_cleared(s2_tag_q, kill);
-    s3_q               <= s2_q;
+    s3_q               <= s2;
     s3_product_q       <= s2_product;
     s3_aligned_q       <= s2_aligned;
     s3_sticky_q        <= s2_sticky;
@@ -382,6 +395,7 @@ module dgf_fpu_fma
 
     s5_tag_q           <= tag_cleared(s4_tag_q, kill);
     s5_q               <= s4_round;
+    s5_shift_q         <= s4_shift;
 
     out_tag            <= tag_cleared(s5_tag_q, kill);
     out_data           <= s5_result;
