@@ -277,23 +277,33 @@ module dgf_rob_csr
   end
 
   // trap and xret targets
+
+  // an interrupt into a vectored base adds four times its cause. The block above bit 7 is
+  // incremented from the register, beside the low sum and the delegation lookup, and the
+  // carry out of the low sum picks it. Bit 1 of a vector is held at zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic xlen_t trap_entry(xlen_t vector, logic interrupt, logic [4:0] code);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [5:0] low;
+    low = {1'b0, vector[6:2]} + {1'b0, code};
+    if (!(interrupt && vector[0])) return {vector[XLEN-1:2], 2'b00};
+    return {low[5] ? (vector[XLEN-1:7] + 1'b1) : vector[XLEN-1:7], low[4:0], 2'b00};
+  endfunction
+
   logic  trap_delegated;
   logic  trap_to_s;
-  xlen_t trap_vector;
-  xlen_t trap_base;
+  xlen_t machine_entry;
+  xlen_t supervisor_entry;
+
+  assign machine_entry    = trap_entry(mtvec, trap_interrupt, trap_code);
+  assign supervisor_entry = trap_entry(stvec, trap_interrupt, trap_code);
 
   always_comb begin
     logic [31:0] delegation;
-    delegation     = trap_interrupt ? 32'(mideleg) : 32'(medeleg);
-    trap_delegated = delegation[trap_code];
-    trap_to_s      = (priv_q != PRIV_M) && trap_delegated;
-    trap_vector    = trap_to_s ? stvec : mtvec;
-    trap_base      = trap_vector & ~XLEN'(3);
-    if (trap_interrupt && trap_vector[0]) begin
-      redirect_target = trap_base + XLEN'({trap_code, 2'b00});
-    end else begin
-      redirect_target = trap_base;
-    end
+    delegation      = trap_interrupt ? 32'(mideleg) : 32'(medeleg);
+    trap_delegated  = delegation[trap_code];
+    trap_to_s       = (priv_q != PRIV_M) && trap_delegated;
+    redirect_target = trap_to_s ? supervisor_entry : machine_entry;
     if (!trap_valid) redirect_target = xret_machine ? mepc : sepc;
   end
 
