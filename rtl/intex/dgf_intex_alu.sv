@@ -12,18 +12,21 @@ module dgf_intex_alu
 
   typedef logic [WordW-1:0] word_t;
 
+  // leading zeros by a tree of pairs, because a priority loop maps to a chain. A block's
+  // count equals its width only when the whole block is zero.
   function automatic logic [6:0] count_leading(xlen_t value);
-    logic [6:0] count;
-    logic found;
-    count = 7'd64;
-    found = 1'b0;
-    for (int i = XLEN - 1; i >= 0; i--) begin
-      if (value[i] && !found) begin
-        count = 7'(XLEN - 1 - i);
-        found = 1'b1;
+    logic [XLEN-1:0][6:0] count;
+    logic [6:0] half;
+    for (int i = 0; i < XLEN; i++) count[i] = {6'd0, !value[XLEN-1-i]};
+    for (int level = 1; level <= 6; level++) begin
+      half = 7'd1 << (level - 1);
+      for (int i = 0; i < (XLEN >> level); i++) begin
+        if (count[2*i] != half) count[i] = count[2*i];
+        else if (count[2*i+1] == half) count[i] = half << 1;
+        else count[i] = half | count[2*i+1];
       end
     end
-    return count;
+    return count[0];
   endfunction
 
   function automatic logic [6:0] count_ones(xlen_t value);
