@@ -27,6 +27,8 @@ module dgf_decode_align
     logic                       present;
     logic [Halfwords-1:0][15:0] data;
     logic [Halfwords-1:0]       live;
+    logic [Halfwords-1:0]       wide;
+    logic [Halfwords-1:0]       record;
     vaddr_t                     pc;
     ftq_idx_t                   ftq;
     logic                       cut;
@@ -36,8 +38,30 @@ module dgf_decode_align
     logic                       has_branch;
   } view_t;
 
-  // fetch buffer of two packets, oldest first
-  view_t [1:0] buffer;
+  // what the pick reads along its chain, kept in window order
+  typedef struct packed {
+    logic [Halfwords-1:0] live;
+    logic [Halfwords-1:0] wide;
+    logic [Halfwords-1:0] record;
+    logic                 cut;
+    logic                 fault;
+  } flags_t;
+
+  // the rest of a packet, stored once in the place it is written to
+  typedef struct packed {
+    logic [Halfwords-1:0][15:0] data;
+    vaddr_t                     pc;
+    ftq_idx_t                   ftq;
+    vaddr_t                     target;
+    exc_cause_e                 cause;
+    logic                       has_branch;
+  } payload_t;
+
+  // fetch buffer of two packets, oldest first, with head at the place of the oldest payload
+  flags_t [1:0] buffer_flags;
+  payload_t [1:0] storage;
+  logic head;
+  logic write_place;
   logic [1:0] buffer_present;
   logic stopped;
   logic accept;
@@ -45,8 +69,11 @@ module dgf_decode_align
 
   view_t first;
   view_t second;
-  view_t [1:0] buffer_next;
-  view_t incoming;
+  flags_t [1:0] flags_next;
+  logic [1:0] present_next;
+  logic head_next;
+  flags_t incoming_flags;
+  payload_t incoming_payload;
   logic incoming_present;
   logic [Halfwords-1:0] incoming_live;
   logic [Halfwords-1:0] incoming_control;
@@ -89,85 +116,135 @@ module dgf_decode_align
   assign packet.ready = accept && rst_n;
 
   always_comb begin
-    incoming.present    = incoming_present;
-    incoming.data       = packet.data;
-    incoming.live       = incoming_live;
-    incoming.pc         = packet.pc;
-    incoming.ftq        = packet.ftq;
-    incoming.cut        = pred_taken && !packet.fault_valid;
-    incoming.target     = pred_target;
-    incoming.fault      = packet.fault_valid;
-    incoming.cause      = packet.fault_cause;
-    incoming.has_branch = incoming_branch;
+    incoming_flags.live         = incoming_live;
+    incoming_flags.cut          = pred_taken && !packet.fault_valid;
+    incoming_flags.fault        = packet.fault_valid;
+    incoming_payload.data       = packet.data;
+    incoming_payload.pc         = packet.pc;
+    incoming_payload.ftq        = packet.ftq;
+    incoming_payload.target     = pred_target;
+    incoming_payload.cause      = packet.fault_cause;
+    incoming_payload.has_branch = incoming_branch;
+    for (int h = 0; h < Halfwords; h++) begin
+      incoming_flags.wide[h]   = (packet.data[h][1:0] == 2'b11);
+      incoming_flags.record[h] = raw_takes_record({16'b0, packet.data[h]});
+    end
   end
+
+  function automatic view_t view(logic present, flags_t flags, payload_t payload);
+    view_t result;
+    result.present    = present;
+    result.live       = flags.live;
+    result.wide       = flags.wide;
+    result.record     = flags.record;
+    result.cut        = flags.cut;
+    result.fault      = flags.fault;
+    result.data       = payload.data;
+    result.pc         = payload.pc;
+    result.ftq        = payload.ftq;
+    result.target     = payload.target;
+    result.cause      = payload.cause;
+    result.has_branch = payload.has_branch;
+    return result;
+  endfunction
 
   // window of two packets
-  always_comb begin
-    first          = buffer[0];
-    second         = buffer[1];
-    first.present  = buffer_present[0];
-    second.present = buffer_present[1];
-  end
+  assign first  = view(buffer_present[0], buffer_flags[0], storage[head]);
+  assign second = view(buffer_present[1], buffer_flags[1], storage[!head]);
 
-  function automatic logic [3:0] lowest(logic [Halfwords-1:0] mask);
-    for (int h = 0; h < Halfwords; h++) begin
-      if (mask[h]) return 4'(h);
-    end
-    return 4'd0;
-  endfunction
-
-  function automatic logic [3:0] highest(logic [Halfwords-1:0] mask);
+  // lowest and highest live halfword of a packet, one-hot
+  function automatic logic [Halfwords-1:0] lowest(logic [Halfwords-1:0] mask);
+    logic [Halfwords-1:0] hot;
+    hot = '0;
     for (int h = Halfwords - 1; h >= 0; h--) begin
-      if (mask[h]) return 4'(h);
+      if (mask[h]) hot = Halfwords'(1 << h);
     end
-    return 4'd0;
+    return hot;
   endfunction
+
+  function automatic logic [Halfwords-1:0] highest(logic [Halfwords-1:0] mask);
+    logic [Halfwords-1:0] hot;
+    hot = '0;
+    for (int h = 0; h < Halfwords; h++) begin
+      if (mask[h]) hot = Halfwords'(1 << h);
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [OFFSET_BITS-1:0] encode(logic [Halfwords-1:0] hot);
+    logic [OFFSET_BITS-1:0] index;
+    index = '0;
+    for (int h = 0; h < Halfwords; h++) begin
+      if (hot[h]) index = index | OFFSET_BITS'(h);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [15:0] pick_half(logic [Halfwords-1:0] hot,
+                                            logic [Halfwords-1:0][15:0] data);
+    logic [15:0] half;
+    half = '0;
+    for (int h = 0; h < Halfwords; h++) begin
+      half = half | ({16{hot[h]}} & data[h]);
+    end
+    return half;
+  endfunction
+
+  // halfword flags come with the packet, so the pick chain only walks one-hot positions
+  logic [1:0][Halfwords-1:0] window_wide;
+  logic [1:0][Halfwords-1:0] window_record;
+  logic [1:0][Halfwords-1:0] window_low;
+  logic [1:0][Halfwords-1:0] window_high;
+  logic second_open;
+  logic [15:0] second_low_half;
+
+  always_comb begin
+    window_wide[0]   = first.wide;
+    window_wide[1]   = second.wide;
+    window_record[0] = first.record;
+    window_record[1] = second.record;
+    window_low[0]    = lowest(first.live);
+    window_low[1]    = lowest(second.live);
+    window_high[0]   = highest(first.live);
+    window_high[1]   = highest(second.live);
+    second_open      = second.present && (second.live != '0);
+    second_low_half  = pick_half(window_low[1], second.data);
+  end
 
   // pick four
   always_comb begin
-    logic [3:0] first_low;
-    logic [3:0] first_high;
-    logic [3:0] second_low;
-    logic [3:0] second_high;
+    logic [Halfwords-1:0] position;
+    logic [Halfwords-1:0] after;
     logic in_second;
-    logic [3:0] offset;
     logic ended;
+    logic wide;
+    logic at_high;
+    logic end_at_high;
+    logic record;
     logic [15:0] low_half;
     logic [15:0] high_half;
-    logic wide;
-    logic [3:0] end_offset;
-    logic end_in_second;
     // the packet of the current slot; its fault and flags are read through first and second
     /* verilator lint_off UNUSEDSIGNAL */
     view_t source;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    low_half      = '0;
-    high_half     = '0;
-    wide          = 1'b0;
-    end_offset    = '0;
-    end_in_second = 1'b0;
-    source        = first;
-    first_low     = lowest(first.live);
-    first_high    = highest(first.live);
-    second_low    = lowest(second.live);
-    second_high   = highest(second.live);
-    slots         = '0;
-    stop          = 1'b0;
-    ended         = stopped || !first.present || (first.live == '0);
-    in_second     = 1'b0;
-    offset        = first_low;
-    second_used   = 1'b0;
-    first_done    = 1'b0;
-    second_done   = 1'b0;
+    source      = first;
+    slots       = '0;
+    stop        = 1'b0;
+    ended       = stopped || !first.present || (first.live == '0);
+    in_second   = 1'b0;
+    position    = window_low[0];
+    second_used = 1'b0;
+    first_done  = 1'b0;
+    second_done = 1'b0;
 
     for (int i = 0; i < DECODE_WIDTH; i++) begin
       // step into the second packet past the end of the first
       if (!ended && !in_second && first_done) begin
-        if (second.present && (second.live != '0)) begin
+        if (second_open) begin
           in_second   = 1'b1;
           second_used = 1'b1;
-          offset      = second_low;
+          position    = window_low[1];
         end else begin
           ended = 1'b1;
         end
@@ -176,20 +253,21 @@ module dgf_decode_align
         ended = 1'b1;
       end
 
-      source = in_second ? second : first;
+      source      = in_second ? second : first;
+      wide        = |(position & window_wide[in_second]);
+      record      = |(position & window_record[in_second]);
+      at_high     = |(position & window_high[in_second]);
+      end_at_high = |((position << 1) & window_high[in_second]);
+      low_half    = pick_half(position, source.data);
+      high_half   = pick_half(position << 1, source.data);
+      after       = position;
 
       if (!ended) begin
-        low_half              = source.data[offset];
-        wide                  = (low_half[1:0] == 2'b11);
-        high_half             = '0;
-        end_offset            = offset;
-        end_in_second         = in_second;
-
         slots[i].start_second = in_second;
-        slots[i].start_offset = offset;
+        slots[i].start_offset = encode(position);
         slots[i].end_second   = in_second;
         slots[i].ftq          = source.ftq;
-        slots[i].end_offset   = offset;
+        slots[i].end_offset   = encode(position);
 
         if (source.fault) begin
           // a faulting packet gives one macro-op at its start
@@ -204,14 +282,24 @@ module dgf_decode_align
           slots[i].valid = 1'b1;
           slots[i].raw   = {16'b0, low_half};
           slots[i].rvc   = 1'b1;
-          slots[i].exit  = source.cut && (offset == (in_second ? second_high : first_high));
-        end else if (offset != (in_second ? second_high : first_high)) begin
-          high_half = source.data[4'(offset+1'b1)];
-          end_offset = offset + 1'b1;
-          slots[i].valid = 1'b1;
-          slots[i].raw = {high_half, low_half};
-          slots[i].end_offset = end_offset;
-          slots[i].exit = source.cut && (end_offset == (in_second ? second_high : first_high));
+          slots[i].exit  = source.cut && at_high;
+          if (at_high) begin
+            if (in_second) second_done = 1'b1;
+            else first_done = 1'b1;
+          end else begin
+            after = position << 1;
+          end
+        end else if (!at_high) begin
+          slots[i].valid      = 1'b1;
+          slots[i].raw        = {high_half, low_half};
+          slots[i].end_offset = encode(position << 1);
+          slots[i].exit       = source.cut && end_at_high;
+          if (end_at_high) begin
+            if (in_second) second_done = 1'b1;
+            else first_done = 1'b1;
+          end else begin
+            after = position << 2;
+          end
         end else if (source.cut) begin
           // predicted exit on the first half of a wide instruction
           slots[i].valid = 1'b1;
@@ -221,10 +309,9 @@ module dgf_decode_align
           ended          = 1'b1;
           if (in_second) second_done = 1'b1;
           else first_done = 1'b1;
-        end else if (!in_second && second.present && (second.live != '0)) begin
+        end else if (!in_second && second_open) begin
           // straddle into the next block
-          second_used   = 1'b1;
-          end_in_second = 1'b1;
+          second_used = 1'b1;
           if (second.fault) begin
             slots[i].valid            = 1'b1;
             slots[i].raw              = {16'b0, low_half};
@@ -238,102 +325,104 @@ module dgf_decode_align
             first_done                = 1'b1;
             second_done               = 1'b1;
           end else begin
-            high_half           = second.data[second_low];
-            end_offset          = second_low;
             slots[i].valid      = 1'b1;
-            slots[i].raw        = {high_half, low_half};
+            slots[i].raw        = {second_low_half, low_half};
             slots[i].ftq        = second.ftq;
             slots[i].end_second = 1'b1;
-            slots[i].end_offset = end_offset;
-            slots[i].exit       = second.cut && (second_low == second_high);
+            slots[i].end_offset = encode(window_low[1]);
+            slots[i].exit       = second.cut && (window_low[1] == window_high[1]);
+            first_done          = 1'b1;
+            in_second           = 1'b1;
+            after               = window_low[1] << 1;
+            if (window_low[1] == window_high[1]) second_done = 1'b1;
           end
         end else begin
           // wait for the rest of a straddling instruction
           ended = 1'b1;
         end
 
-        if (slots[i].valid && !slots[i].cut && !slots[i].fault.valid) begin
-          if (end_in_second && !in_second) begin
-            first_done = 1'b1;
-            in_second  = 1'b1;
-            offset     = end_offset + 1'b1;
-            if (end_offset == second_high) second_done = 1'b1;
-          end else if (end_offset == (in_second ? second_high : first_high)) begin
-            if (in_second) second_done = 1'b1;
-            else first_done = 1'b1;
-          end else begin
-            offset = end_offset + 1'b1;
-          end
-          // a branch record closes the group
-          if (raw_takes_record(slots[i].raw)) begin
-            ended = 1'b1;
-          end
+        // a branch record closes the group
+        if (slots[i].valid && !slots[i].cut && !slots[i].fault.valid && record) begin
+          ended = 1'b1;
         end
       end
+      position = after;
     end
-    next_position = offset;
+    next_position = encode(position);
   end
 
   // buffer update: what the group left, then the packet taken this cycle
+  function automatic flags_t with_live(flags_t flags, logic [Halfwords-1:0] live);
+    flags_t result;
+    result      = flags;
+    result.live = live;
+    return result;
+  endfunction
+
+  // a packet goes into the place that is free at the start of the cycle, so the payload write
+  // never waits for the group. a packet arrives with both places full only behind a straddling
+  // pair, which the group always empties
+  assign write_place = (buffer_present == 2'b01) ? !head : head;
+
   always_comb begin
-    view_t kept_first;
-    view_t kept_second;
-    kept_first  = first;
-    kept_second = second;
+    logic [Halfwords-1:0] first_left;
+    logic [Halfwords-1:0] second_left;
+    logic first_kept;
+    logic second_kept;
     for (int h = 0; h < Halfwords; h++) begin
-      kept_first.live[h]  = first.live[h] && (h >= int'(next_position));
-      kept_second.live[h] = second.live[h] && (!second_used || (h >= int'(next_position)));
+      first_left[h]  = first.live[h] && (h >= int'(next_position));
+      second_left[h] = second.live[h] && (!second_used || (h >= int'(next_position)));
     end
+    first_kept  = first.present;
+    second_kept = second.present;
     if (!advance) begin
-      kept_first  = first;
-      kept_second = second;
+      first_left  = first.live;
+      second_left = second.live;
     end else begin
-      if (first_done || stop) kept_first.present = 1'b0;
-      if (second_done || stop) kept_second.present = 1'b0;
+      if (first_done || stop) first_kept = 1'b0;
+      if (second_done || stop) second_kept = 1'b0;
     end
-    if (kept_first.present) begin
-      buffer_next[0] = kept_first;
-      buffer_next[1] = kept_second.present ? kept_second : incoming;
-      buffer_next[1].present = kept_second.present || accept;
-    end else if (kept_second.present) begin
-      buffer_next[0] = kept_second;
-      buffer_next[1] = incoming;
-      buffer_next[1].present = accept;
+    if (first_kept) begin
+      flags_next[0]   = with_live(buffer_flags[0], first_left);
+      flags_next[1]   = second_kept ? with_live(buffer_flags[1], second_left) : incoming_flags;
+      present_next[0] = 1'b1;
+      present_next[1] = second_kept || accept;
+      head_next       = head;
+    end else if (second_kept) begin
+      flags_next[0]   = with_live(buffer_flags[1], second_left);
+      flags_next[1]   = incoming_flags;
+      present_next[0] = 1'b1;
+      present_next[1] = accept;
+      head_next       = !head;
     end else begin
-      buffer_next[0] = incoming;
-      buffer_next[0].present = accept;
-      buffer_next[1] = incoming;
-      buffer_next[1].present = 1'b0;
+      flags_next[0]   = incoming_flags;
+      flags_next[1]   = incoming_flags;
+      present_next[0] = accept;
+      present_next[1] = 1'b0;
+      head_next       = write_place;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buffer_present <= '0;
+      head           <= 1'b0;
       stopped        <= 1'b0;
     end else if (clear) begin
       buffer_present <= '0;
       stopped        <= 1'b0;
     end else begin
-      buffer_present[0] <= buffer_next[0].present;
-      buffer_present[1] <= buffer_next[1].present;
+      buffer_present <= present_next;
+      head           <= head_next;
       if (advance && stop) stopped <= 1'b1;
     end
   end
 
-  // packet payload, not reset
+  // flags and payload, not reset
   always_ff @(posedge clk) begin
-    for (int b = 0; b < 2; b++) begin
-      buffer[b].present    <= 1'b0;
-      buffer[b].data       <= buffer_next[b].data;
-      buffer[b].live       <= buffer_next[b].live;
-      buffer[b].pc         <= buffer_next[b].pc;
-      buffer[b].ftq        <= buffer_next[b].ftq;
-      buffer[b].cut        <= buffer_next[b].cut;
-      buffer[b].target     <= buffer_next[b].target;
-      buffer[b].fault      <= buffer_next[b].fault;
-      buffer[b].cause      <= buffer_next[b].cause;
-      buffer[b].has_branch <= buffer_next[b].has_branch;
+    buffer_flags <= flags_next;
+    for (int place = 0; place < 2; place++) begin
+      if (accept && (write_place == 1'(place))) storage[place] <= incoming_payload;
     end
   end
 
