@@ -186,25 +186,123 @@ module dgf_decode
   end
 
   // jump targets and next pcs of every slot, ahead of decode so that the redirect check waits
-  // only for the compare
+  // only for the compare. each sum adds the offset below a split bit and takes the bits above
+  // from the packet pc, plus or minus one, by the low carry and the offset sign.
+  localparam int NextSplit = FETCH_OFFSET_W + 1;
+  localparam int JumpSplit = 21;
+  localparam int PairSplit = 32;
+  localparam logic [VADDR_W:0] NextUnit = (VADDR_W + 1)'(1) << NextSplit;
+  localparam logic [VADDR_W:0] JumpUnit = (VADDR_W + 1)'(1) << JumpSplit;
+  localparam logic [VADDR_W:0] PairUnit = (VADDR_W + 1)'(1) << PairSplit;
+
+  typedef struct packed {
+    logic [VADDR_W:0] same;
+    logic [VADDR_W:0] up;
+    logic [VADDR_W:0] down;
+  } upper_t;
+
+  upper_t [1:0] next_upper;
+  upper_t [1:0] jump_upper;
+  upper_t [1:0] pair_upper;
+  vaddr_t [DECODE_WIDTH-1:0] link_next;
+
+  function automatic upper_t upper_of(logic [VADDR_W-1:0] pc, logic [VADDR_W:0] unit);
+    upper_t upper;
+    upper.same = {pc[VADDR_W-1], pc} & ~(unit - 1'b1);
+    upper.up   = upper.same + unit;
+    upper.down = upper.same - unit;
+    return upper;
+  endfunction
+
+  function automatic vaddr_t join_sum(logic invalid, upper_t upper, logic carry, logic negative,
+                                      logic [VADDR_W:0] low, logic [VADDR_W:0] unit);
+    logic [VADDR_W:0] high;
+    logic [VADDR_W:0] sum;
+    vaddr_t result;
+    high = (carry == negative) ? upper.same : (carry ? upper.up : upper.down);
+    sum = high | (low & (unit - 1'b1));
+    result.addr = sum[VADDR_W-1:0];
+    result.invalid = invalid || (sum[VADDR_W] != sum[VADDR_W-1]);
+    return result;
+  endfunction
+
+  for (genvar p = 0; p < 2; p++) begin : g_upper
+    assign next_upper[p] = upper_of(d2_packet_pc[p].addr, NextUnit);
+    assign jump_upper[p] = upper_of(d2_packet_pc[p].addr, JumpUnit);
+    assign pair_upper[p] = upper_of(d2_packet_pc[p].addr, PairUnit);
+  end
+
   for (genvar i = 0; i < DECODE_WIDTH; i++) begin : g_target
     localparam int Next = (i + 1) % DECODE_WIDTH;
-    logic [31:0] jump_offset;
+    logic side;
+    logic [JumpSplit-1:0] jump_offset;
     logic [31:0] pair_offset;
+    logic [NextSplit-1:0] single_length;
+    logic [NextSplit-1:0] pair_length;
+    logic [JumpSplit:0] jump_low;
+    logic [PairSplit:0] pair_low;
+    logic [NextSplit:0] single_low;
+    logic [NextSplit:0] pair_next_low;
+    logic [NextSplit:0] link_low;
     vaddr_t pair_sum;
+
+    assign side = d2_slots[i].start_second;
     assign jump_offset = {
-      {12{expanded[i][31]}}, expanded[i][19:12], expanded[i][20], expanded[i][30:21], 1'b0
+      expanded[i][31], expanded[i][19:12], expanded[i][20], expanded[i][30:21], 1'b0
     };
     assign pair_offset = {expanded[i][31:12], 12'b0} + {{20{expanded[Next][31]}}, expanded[Next][31:20]};
-    assign jump_target[i] = pc_add(slot_pc[i], jump_offset);
-    assign pair_sum = pc_add(slot_pc[i], pair_offset);
+    assign single_length = d2_slots[i].rvc ? NextSplit'(2) : NextSplit'(4);
+    assign pair_length = single_length + (d2_slots[Next].rvc ? NextSplit'(2) : NextSplit'(4));
+
+    assign jump_low = {1'b0, slot_pc[i].addr[JumpSplit-1:0]} + {1'b0, jump_offset};
+    assign pair_low = {1'b0, slot_pc[i].addr[PairSplit-1:0]} + {1'b0, pair_offset};
+    assign single_low = {1'b0, slot_pc[i].addr[NextSplit-1:0]} + {1'b0, single_length};
+    assign pair_next_low = {1'b0, slot_pc[i].addr[NextSplit-1:0]} + {1'b0, pair_length};
+    assign link_low = {1'b0, slot_pc[i].addr[NextSplit-1:0]} + (NextSplit + 1)'(2);
+
+    assign jump_target[i] = join_sum(
+        slot_pc[i].invalid,
+        jump_upper[side],
+        jump_low[JumpSplit],
+        jump_offset[JumpSplit-1],
+        (VADDR_W + 1)'(jump_low),
+        JumpUnit
+    );
+    assign pair_sum = join_sum(
+        slot_pc[i].invalid,
+        pair_upper[side],
+        pair_low[PairSplit],
+        pair_offset[31],
+        (VADDR_W + 1)'(pair_low),
+        PairUnit
+    );
     assign pair_target[i] = '{
             invalid: pair_sum.invalid,
             addr: {pair_sum.addr[VADDR_W-1:1], 1'b0}
         };
-    assign single_next[i] = pc_add(slot_pc[i], d2_slots[i].rvc ? 32'd2 : 32'd4);
-    assign pair_next[i] = pc_add(
-        slot_pc[i], (d2_slots[i].rvc ? 32'd2 : 32'd4) + (d2_slots[Next].rvc ? 32'd2 : 32'd4)
+    assign single_next[i] = join_sum(
+        slot_pc[i].invalid,
+        next_upper[side],
+        single_low[NextSplit],
+        1'b0,
+        (VADDR_W + 1)'(single_low),
+        NextUnit
+    );
+    assign pair_next[i] = join_sum(
+        slot_pc[i].invalid,
+        next_upper[side],
+        pair_next_low[NextSplit],
+        1'b0,
+        (VADDR_W + 1)'(pair_next_low),
+        NextUnit
+    );
+    assign link_next[i] = join_sum(
+        slot_pc[i].invalid,
+        next_upper[side],
+        link_low[NextSplit],
+        1'b0,
+        (VADDR_W + 1)'(link_low),
+        NextUnit
     );
   end
 
@@ -426,7 +524,7 @@ module dgf_decode
           redirect_pc    = slot_pc[i];
           redirect_ftq   = end_ftq;
           redirect_taken = 1'b0;
-          redirect_link  = pc_add(slot_pc[i], 32'd2);
+          redirect_link  = link_next[i];
           stop_after     = 1'b1;
         end else begin
           merged_valid[i] = 1'b1;
