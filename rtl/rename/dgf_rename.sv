@@ -121,7 +121,7 @@ module dgf_rename
   logic [Width-1:0] r1_alloc_fp;
   logic [Width-1:0] r1_branch;
   logic [Width-1:0] r1_send;
-  logic [Width-1:0] r1_left;
+  logic r1_fits;
   logic r1_go;
   logic [IntCountWidth:0] int_available;
   logic [FpCountWidth:0] fp_available;
@@ -143,6 +143,7 @@ module dgf_rename
   logic [Width-1:0][2:0] out_rank;
   logic [Width-1:0] out_taken;
   logic out_drain;
+  logic [2:0] out_count;
   logic [Lookups-1:0] ready_lookup;
   preg_t [Lookups-1:0] lookup_preg;
   logic [Lookups-1:0] lookup_fp;
@@ -237,8 +238,9 @@ module dgf_rename
   end
 
   assign r1_go = !kill && !busy && (!r2_any || r2_fire) && (r1_send != '0);
-  assign r1_left = r1_valid & ~(r1_go ? r1_send : '0);
-  assign macro.ready = !kill && !busy && (r1_left == '0);
+  assign r1_fits = (r1_valid & ~r1_send) == '0;
+  // the same as r1_go taking every waiting op, with dispatch's late answer in the last gates
+  assign macro.ready = !kill && !busy && ((r1_valid == '0) || (r1_fits && (!r2_any || out_drain)));
 
   // R1 map lookups: rs1, rs2, rs3 and the old mapping of rd
   always_comb begin
@@ -452,9 +454,10 @@ module dgf_rename
       out_taken[position] = out_valid[position] && (rank < renamed.taken);
       rank = rank + 3'(out_valid[position]);
     end
+    out_count = rank;
   end
 
-  assign out_drain = ((out_valid & ~out_taken) == '0);
+  assign out_drain = (renamed.taken >= out_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
