@@ -232,6 +232,80 @@ ignore their rs1 and rd fields and write no register. A FENCE whose fm field
 is reserved, or whose fm selects TSO with sets other than RW and RW, acts as
 an ordinary fence with its predecessor and successor sets.
 
+Flow control between decode and rename
+--------------------------------------
+
+A decode group moves on only when the group ahead of it leaves. Rename
+takes the group in decode's output register whole, in the cycle in which
+every macro-op of it can enter R2. That needs R2 to be empty, or its group
+to leave for rename's output stage, which in turn needs dispatch to take
+everything left in that stage in the same cycle. Dispatch's taken count
+therefore reaches rename's ``ready``, the D2 and D1 stages and the fetch
+buffer within one cycle. No register cuts this path, so a group never waits
+a cycle for it and the mispredict loop keeps its 12 cycles.
+
+The stages behind ``ready`` are built so that the late answer drives few
+registers and short logic:
+
+* The fetch buffer writes each packet's halfwords, pc, target, FTQ index
+  and fault cause once, into the place that is free at the start of the
+  cycle, and a head bit names the place of the older packet. Only the
+  present bits and the per-place flags (live, wide and record for each
+  halfword, cut and fault) follow the group.
+* The wide and record flags of each halfword are found when the packet
+  arrives, so the pick of four instructions in D1 walks one-hot positions
+  and decodes no halfword.
+* D2 adds a jump offset to the pc bits below bit 21 (bit 32 for a fused
+  auipc and jalr, bit 6 for the next pc) and takes the bits above from the
+  packet pc, as is or plus or minus one, by the low carry and the offset
+  sign.
+* Rename compares dispatch's taken count with the registered count of its
+  valid output entries and puts that compare into ``ready`` last.
+
+None of these changes what decode and rename deliver in any cycle. The
+aligner was compared with its earlier form in lockstep over 1.2 million
+random cycles of packets, stalls, holds and clears, and the split sums with
+the full 49-bit sums over 2 million random pcs and offsets, with no
+difference.
+
+The table gives the setup slack at the slow corner from ``make synth``,
+before and after these changes, for the whole core (ideal wires) and for
+the two units alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build (``make synth``)
+     - Before (ps)
+     - After (ps)
+     - Cells after
+   * - dgf_core, worst path
+     - -1,033.4
+     - -374.3
+     - 512,454
+   * - dgf_core, worst decode path
+     - -1,033.4
+     - -319.9
+     -
+   * - dgf_decode alone
+     - -15.8
+     - 24.1
+     - 20,257
+   * - dgf_rename alone
+     - 198.3
+     - 187.4
+     - 27,654
+
+Before the change the worst decode paths of the core started and ended in
+the fetch buffer, through the pick of four. After it the failing decode
+paths still start inside decode, at the fetch buffer's flags (the pick,
+ending in the flags, D2 and the present bits) and at the D2 register
+(decode, fusion and compaction into the output register, and the redirect
+link). None starts in rename. The failing paths that start in rename's
+output stage run through dispatch into the issue queues (-150 ps at worst)
+and through the branch-record handshake into fetch (-89 ps at worst).
+
 Events
 ------
 
