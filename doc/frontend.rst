@@ -269,8 +269,8 @@ the full 49-bit sums over 2 million random pcs and offsets, with no
 difference.
 
 The table gives the setup slack at the slow corner from ``make synth``,
-before and after these changes, for the whole core (ideal wires) and for
-the two units alone.
+before and after these changes, for the whole core (ideal wires, and by
+the layout estimate that synthesis reports) and for the two units alone.
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +287,10 @@ the two units alone.
    * - dgf_core, worst decode path
      - -1,033.4
      - -319.9
+     -
+   * - dgf_core, by the synthesis tool's layout estimate
+     - -526
+     - 54
      -
    * - dgf_decode alone
      - -15.8
