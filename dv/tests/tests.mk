@@ -51,6 +51,10 @@ TESTS_CORE_ONLY += lsu_split_forward
 TESTS_CORE_ONLY += lsu_split_load_tlb
 TESTS_CORE_ONLY += lsu_split_set
 TESTS_CORE_ONLY += lsu_split_rate
+TESTS_CORE_ONLY += lsu_split_perm_s_sv39
+TESTS_CORE_ONLY += lsu_split_perm_s_sv48
+TESTS_CORE_ONLY += lsu_split_perm_u_sv39
+TESTS_CORE_ONLY += lsu_split_perm_u_sv48
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
