@@ -111,6 +111,8 @@ module tb_lsu;
   bit                op_replay              [   MaxOps];
   bit                op_has_result          [   MaxOps];
   logic       [63:0] op_result              [   MaxOps];
+  int                op_ld_issue_cycle      [   MaxOps];
+  int                op_sta_cycle           [   MaxOps];
 
   bit                reservation_ref_valid;
   logic       [63:0] reservation_ref_line;
@@ -158,6 +160,13 @@ module tb_lsu;
   int                n_forwards_from_split;
   int                n_split_done;
   int                n_split_before_head;
+  int                n_split_loads_early;
+  int                n_split_stores_early;
+  int                n_split_store_marks;
+  int                n_split_faults_lower;
+  int                n_split_faults_upper;
+  int                n_dtlb_miss_events;
+  int                n_nacks;
   int                only;
 
   // reference memory in program order, and the memory behind the cache model
@@ -452,6 +461,7 @@ module tb_lsu;
       if (events.order_violation) n_violation_events++;
       if (events.store_set_wait) n_set_wait_events++;
       if (events.store_data_wait) n_data_wait_events++;
+      if (events.dtlb_miss) n_dtlb_miss_events++;
 
       // completions
       if (done_ld.valid)
@@ -493,6 +503,7 @@ module tb_lsu;
           l = line_of(pa);
           if (chance(nack_pct)) begin
             resp_nack = 1;
+            n_nacks++;
           end else if (present[l]) begin
             resp_hit = 1;
           end else begin
@@ -575,10 +586,16 @@ module tb_lsu;
       op_replay[i] = 1'b1;
       return;
     end
+    if (part == UOP_STA) op_sta_cycle[i] = cycle;
     if (crosses_dword(i) && !exc.valid && part != UOP_STD) begin
       n_split_done++;
-      if (i != head_op) n_split_before_head++;
-      else if (only == 8) $display("  op %0d completed at the head, cycle %0d", i, cycle);
+      if (i != head_op) begin
+        n_split_before_head++;
+        if (is_load_kind(op_kind[i])) n_split_loads_early++;
+        else n_split_stores_early++;
+      end else if (only == 8) begin
+        $display("  op %0d completed at the head, cycle %0d", i, cycle);
+      end
     end
     if (exc.valid) begin
       op_exc[i]   = 1'b1;
@@ -654,6 +671,20 @@ module tb_lsu;
       return op_done_main[i] || op_done_sta[i] || op_done_std[i] || op_replay[i];
     if (op_kind[i] == OP_LOAD || op_kind[i] == OP_LR) return op_done_main[i];
     return op_done_sta[i] && op_done_std[i];
+  endfunction
+
+  // The ports do not name the store that marked a load. A split store to the load's bytes
+  // whose address pass completed after the load issued is taken as the one.
+  function automatic bit marked_by_split_store(int i);
+    for (int j = (i > 64) ? i - 64 : 0; j < i; j++) begin
+      if (op_kind[j] != OP_STORE || op_expect_fault[j] || !crosses_dword(j)) continue;
+      if (op_sta_cycle[j] >= op_ld_issue_cycle[i] && overlaps(j, i)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit overlaps(int a, int b);
+    return op_addr[a] < op_addr[b] + 64'(op_size[b]) && op_addr[a] + 64'(op_size[a]) > op_addr[b];
   endfunction
 
   task automatic check_commit(int slot, int i);
@@ -909,6 +940,7 @@ module tb_lsu;
           e.r = 1;
           e.w = 1;
           e.x = 1;
+          e.u = translated && csr.ls_priv == PRIV_U;
           e.a = 1;
           e.d = !translated || page_dirty(tlb_vpn_q) || tlb_dirty_q;
           if (translated && tlb_dirty_q) set_page_dirty(tlb_vpn_q);
@@ -945,6 +977,7 @@ module tb_lsu;
           flush.replay  = 1;
           flush.pc.addr = VADDR_W'(op_pc[head_op]);
           n_order_flushes++;
+          if (marked_by_split_store(head_op)) n_split_store_marks++;
         end
         if (op_exc[head_op]) begin
           n_faults++;
@@ -970,6 +1003,9 @@ module tb_lsu;
           end else if (op_expect_fault[head_op] && op_tval[head_op] !== fault_tval(head_op)) begin
             error($sformatf(
                   "op %0d tval %h, expected %h", head_op, op_tval[head_op], fault_tval(head_op)));
+          end else if (op_expect_fault[head_op] && crosses_dword(head_op)) begin
+            if (fault_tval(head_op) == op_addr[head_op]) n_split_faults_lower++;
+            else n_split_faults_upper++;
           end
           head_op++;
           last_commit_cycle = cycle;
@@ -1155,6 +1191,7 @@ module tb_lsu;
     exec_ld.src1 = op_addr[i] - offset(u);
     exec_ld.src1_bypass = 0;
     op_issued_ld[i] = 1;
+    op_ld_issue_cycle[i] = cycle;
   endtask
 
   task automatic issue_sta(int i);
@@ -1235,6 +1272,8 @@ module tb_lsu;
     op_pc[i] = 48'h0000_8000_0000 + 48'(4 * i);
     op_forwarders[i] = 0;
     op_split_forwarders[i] = 0;
+    op_ld_issue_cycle[i] = 0;
+    op_sta_cycle[i] = 0;
   endtask
 
   task automatic random_op(int i);
@@ -1674,6 +1713,47 @@ module tb_lsu;
     default_knobs();
   endtask
 
+  // Random streams in which about half the accesses cross a doubleword, a line or the page,
+  // bare and then translated with either page faulting, under DTLB flushes, nacks and late
+  // addresses. Split loads and stores must complete before they reach the head, and split
+  // stores must mark younger loads.
+  task automatic case_split_random();
+    kill_pct  = 1;
+    flush_pct = 1;
+    nack_pct  = 10;
+    split_stream("split random", 120);
+    translated = 1;
+    csr.ls_priv = PRIV_S;
+    csr.satp_mode = 4'd8;
+    split_stream("split random, upper page faults", 60);
+    csr.ls_priv = PRIV_U;
+    csr.satp_mode = 4'd9;
+    fault_vpn = VPN_W'(40'h00_8000_0000 >> 12);
+    split_stream("split random, lower page faults", 60);
+    fault_vpn = FaultVpn;
+    translated = 0;
+    csr.ls_priv = PRIV_M;
+    csr.satp_mode = 4'd0;
+    default_knobs();
+
+    $display(
+        "split random: split loads %0d (%0d completed before the head), split stores %0d (%0d before the head)",
+        n_split_loads_checked, n_split_loads_early, n_split_stores_checked, n_split_stores_early);
+    $display(
+        "split random: loads marked by split stores %0d, split faults in the lower page %0d, upper page %0d, DTLB misses %0d, nacks %0d",
+        n_split_store_marks, n_split_faults_lower, n_split_faults_upper, n_dtlb_miss_events,
+        n_nacks);
+    if (n_split_loads_checked == 0) error("no split load was checked");
+    if (n_split_stores_checked == 0) error("no split store was checked");
+    if (n_split_loads_early == 0) error("no split load completed before the head");
+    if (n_split_stores_early == 0) error("no split store completed before the head");
+    if (n_split_store_marks == 0) error("no split store marked a younger load");
+    if (n_split_faults_lower == 0) error("no split access faulted in its lower page");
+    if (n_split_faults_upper == 0) error("no split access faulted in its upper page");
+    if (n_dtlb_miss_events == 0) error("no DTLB miss was counted");
+    if (n_nacks == 0) error("no load was nacked");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1725,7 +1805,8 @@ module tb_lsu;
     if (only == 6) case_ordering();
     if (only == 7) case_misaligned();
     if (only == 8) case_split_in_pipe();
-    if (only >= 0 && only < 9) begin
+    if (only == 9) case_split_random();
+    if (only >= 0 && only < 10) begin
       if (errors == 0) $display("PASS tb_lsu");
       else $fatal(1, "FAIL tb_lsu: %0d errors", errors);
       $finish;
