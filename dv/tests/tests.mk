@@ -25,6 +25,8 @@ RAND_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDOM_TESTS := $(addprefix rand_,$(RAND_SEEDS)) $(addprefix randfp_,$(RAND_SEEDS))
 RECOVERY_SEEDS ?= 1 2 3 4
 RANDOM_TESTS += $(addprefix randrec_,$(RECOVERY_SEEDS))
+MISALIGNED_SEEDS ?= 1 2
+RANDOM_TESTS += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 
 # These need devices or behaviour that Spike lacks (the timer and interrupt
 # registers, the ordering device, misaligned accesses done in hardware); the
@@ -55,6 +57,7 @@ TESTS_CORE_ONLY += lsu_split_perm_s_sv39
 TESTS_CORE_ONLY += lsu_split_perm_s_sv48
 TESTS_CORE_ONLY += lsu_split_perm_u_sv39
 TESTS_CORE_ONLY += lsu_split_perm_u_sv48
+TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
@@ -87,6 +90,10 @@ $(TESTS_BUILD)/randfp_%.S: $(RANDGEN) | $(TESTS_BUILD)
 $(TESTS_BUILD)/randrec_%.S: $(RANDGEN) | $(TESTS_BUILD)
 	$(PYTHON) $(RANDGEN) --seed $* --recovery 40 --blocks 150 -o $@
 
+# misaligned loads and stores, which split across doublewords and lines
+$(TESTS_BUILD)/randmis_%.S: $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDGEN) --seed $* --misaligned -o $@
+
 $(TESTS_BUILD)/rand%.elf: $(TESTS_BUILD)/rand%.S $(TESTS_COMMON)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
@@ -100,7 +107,7 @@ $(TESTS_BUILD):
 	mkdir -p $@
 
 .PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S \
-  $(TESTS_BUILD)/randrec_%.S
+  $(TESTS_BUILD)/randrec_%.S $(TESTS_BUILD)/randmis_%.S
 
 # Spike sees main memory and the device page as plain memory. Its own UART
 # would sit on the device page, so it gets a device tree without one. Its exit
