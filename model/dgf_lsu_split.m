@@ -1,22 +1,39 @@
 -- A loop of three static instructions runs again and again: a plain store
 -- to either doubleword and a split store that writes both, in either
 -- order, then a load that reads the lower doubleword (LO), the upper one
--- (HI) or both as a split load. Two doublewords are the least in which a half of S1 can
--- meet a younger load. Each rule firing is one event of any unit, in any
--- order the design allows. The predictor is left free: at dispatch a load
--- may name any older store whose address is unknown, and a store may name
--- its predecessor. Values are marked as in dgf_lsu_order.m.
+-- (HI) or both as a split load. The two doublewords lie in two pages, so
+-- each half of a split access has its own translation. Each rule firing is
+-- one event of any unit, in any order the design allows. The predictor is
+-- left free: at dispatch a load may name any older store whose address is
+-- unknown, and a store may name its predecessor. Values are marked as in
+-- dgf_lsu_order.m.
+--
+-- The model is checked twice. For data, every lookup hits and stores write
+-- marked values. For progress, stores write no marked value, and the DTLB
+-- has one entry and one miss register, so the pages of the two halves evict
+-- each other, and other traffic may evict the entry at any time unless it
+-- is kept for the oldest access. Plain accesses hit. A miss puts the oldest
+-- access to sleep until the next walk answer.
 
 const
   PROG: 3;
   ROB_SIZE: 3;
   SQ_SIZE: 2;
+  PROGRESS: false;
+
+  -- each half of the oldest access needs at most three lookups (one behind
+  -- a younger walk, one that walks, one that hits), and its one nack costs
+  -- three more because the hit gives up the kept entry
+  MAX_HEAD_PASSES: 9;
 
   -- rules of the design; clearing one reproduces its counterexample
   SPLIT_SEARCH_BOTH: true;
   SPLIT_WAKE_AT_LO: true;
   SPLIT_KEEP_UNTIL_HI_LANDS: true;
   SPLIT_LOAD_READ_AT_LO: true;
+  SPLIT_KEEP_HALF_RESULT: true;
+  SPLIT_KEEP_HI_FAULT: true;
+  DTLB_KEEP_OLDEST: true;
 
 type
   Pc: 0..PROG-1;
@@ -29,16 +46,20 @@ type
   Value: 0..1;
   -- a load's doublewords: LO, HI, or both
   Shape: 0..2;
-  -- a split load's progress: not issued, LO read, done
-  Phase: 0..2;
+  -- the outcome of one half as its queue entry holds it
+  Half: enum { PENDING, DONE, FAULT, UNUSED };
+  PageOpt: 0..2;
+  Passes: 0..MAX_HEAD_PASSES + 1;
 
   RobEntry: record
     pc: Pc;
     store: boolean;
     -- load fields
+    issued: boolean;
     shape: Shape;
-    phase: Phase;
+    half: array [Word] of Half;
     value: array [Word] of Value;
+    faults: array [Word] of boolean;
     marked: boolean;
     wait: SlotOpt;
     named: SlotOpt;
@@ -51,9 +72,9 @@ type
     split: boolean;
     committed: boolean;
     needs_head: boolean;
-    faults: boolean;
-    hi_done: boolean;
-    lo_done: boolean;
+    -- the pages' answer, which the entry may fail to keep
+    faults: array [Word] of boolean;
+    half: array [Word] of Half;
     addr_valid: boolean;
     addr: Word;
     data_valid: boolean;
@@ -71,6 +92,17 @@ type
     sq_count: SqCount;
     mem: array [Word] of Value;
     arch: array [Word] of Value;
+    -- dtlb: the page held, whether it is kept for the oldest access, and
+    -- the walk out
+    tlb_page: PageOpt;
+    tlb_kept: boolean;
+    walk_busy: boolean;
+    walk_page: Word;
+    walk_oldest: boolean;
+    head_passes: Passes;
+    head_nacked: boolean;
+    head_asleep: boolean;
+    head_first: boolean;
   end;
 
 var
@@ -167,26 +199,62 @@ begin
             !isundefined(x.sq[k].data) & x.sq[k].data != 0
           endexists) |
          (exists i: RobIdx do
-            i < x.rob_count & !x.rob[i].store & x.rob[i].phase > 0 &
+            i < x.rob_count & !x.rob[i].store & x.rob[i].issued &
             exists w: Word do
               !isundefined(x.rob[i].value[w]) & x.rob[i].value[w] != 0
             endexists
           endexists);
 end;
 
--- a load has read w once its pass for w has run
+function both_decided(h: array [Word] of Half): boolean;
+begin
+  return h[0] != PENDING & h[1] != PENDING;
+end;
+
+function any_fault(h: array [Word] of Half): boolean;
+begin
+  return h[0] = FAULT | h[1] = FAULT;
+end;
+
+-- a fault of the LO pass completes a split load at once
+function load_done(e: RobEntry): boolean;
+begin
+  return e.issued & (both_decided(e.half) | e.half[0] = FAULT);
+end;
+
+-- a load has read w once its half for w has passed
 function has_read(e: RobEntry; w: Word): boolean;
 begin
-  if e.phase = 2 then
-    return in_shape(e.shape, w);
-  elsif e.phase = 1 & SPLIT_LOAD_READ_AT_LO then
-    return w = 0;
-  else
+  if !e.issued | e.half[w] != DONE then
     return false;
+  elsif e.shape = 2 & w = 0 & !SPLIT_LOAD_READ_AT_LO then
+    return e.half[1] = DONE;
+  else
+    return true;
   endif;
 end;
 
--- the address becomes known: search younger loads, then wake the waiters
+-- a split load works on LO until it is decided, then on HI; a split store
+-- on HI, then LO
+function load_half(e: RobEntry): Word;
+begin
+  if e.half[0] = PENDING then
+    return 0;
+  else
+    return 1;
+  endif;
+end;
+
+function store_half(e: SqEntry): Word;
+begin
+  if e.half[1] = PENDING then
+    return 1;
+  else
+    return 0;
+  endif;
+end;
+
+-- the address becomes known: search younger loads
 procedure address_known(var x: Core; j: RobIdx; lo_only: boolean);
 var k: SqIdx;
     found: boolean;
@@ -223,6 +291,14 @@ begin
   endfor;
 end;
 
+procedure new_head(var x: Core);
+begin
+  x.head_passes := 0;
+  x.head_nacked := false;
+  x.head_asleep := false;
+  x.head_first := false;
+end;
+
 procedure squash(var x: Core; p: RobIdx);
 var stores: SqCount;
 begin
@@ -239,6 +315,17 @@ begin
   endfor;
   x.rob_count := p;
   x.sq_count := x.sq_count - stores;
+  if p = 0 then
+    new_head(x);
+  endif;
+end;
+
+-- a trap or a flush at the head also drops the answer kept for it
+procedure flush(var x: Core);
+begin
+  squash(x, 0);
+  x.tlb_kept := false;
+  x.walk_oldest := false;
 end;
 
 procedure pop_head(var x: Core);
@@ -251,6 +338,90 @@ begin
     endif;
   endfor;
   x.rob_count := x.rob_count - 1;
+  new_head(x);
+end;
+
+-- one dtlb lookup of page w by rob entry j; true on a hit. A miss launches
+-- a walk or, for the oldest access, takes over the walk of its page. After
+-- an answer the oldest access retries before any younger one launches.
+function lookup(var x: Core; j: RobIdx; w: Word): boolean;
+begin
+  if !PROGRESS then
+    return true;
+  endif;
+  if j = 0 then
+    assert x.head_passes < MAX_HEAD_PASSES "the oldest access makes no progress";
+    x.head_passes := x.head_passes + 1;
+    x.head_first := false;
+  endif;
+  if x.tlb_page = w then
+    if j = 0 then
+      x.tlb_kept := false;
+    endif;
+    return true;
+  endif;
+  if j = 0 then
+    x.head_asleep := true;
+  endif;
+  if !x.walk_busy & !(j != 0 & x.head_first) then
+    x.walk_busy := true;
+    x.walk_page := w;
+    x.walk_oldest := j = 0 & DTLB_KEEP_OLDEST;
+  elsif x.walk_busy & x.walk_page = w & j = 0 & DTLB_KEEP_OLDEST then
+    x.walk_oldest := true;
+  endif;
+  return false;
+end;
+
+-- guards, shared by the rules and the progress check
+
+function can_sta(var x: Core; j: RobIdx): boolean;
+begin
+  return j < x.rob_count & x.rob[j].store & !x.sq[x.rob[j].slot].split &
+         !x.sq[x.rob[j].slot].addr_valid & x.rob[j].pred = SQ_SIZE;
+end;
+
+function can_sta_half(var x: Core; j: RobIdx): boolean;
+var k: SqIdx;
+begin
+  if !(j < x.rob_count & x.rob[j].store) then
+    return false;
+  endif;
+  k := x.rob[j].slot;
+  return x.sq[k].split & !both_decided(x.sq[k].half) & x.rob[j].pred = SQ_SIZE &
+         (store_half(x.sq[k]) = 0 | !x.sq[k].needs_head | j = 0) &
+         !(j = 0 & x.head_asleep);
+end;
+
+function can_std(var x: Core; j: RobIdx): boolean;
+begin
+  return j < x.rob_count & x.rob[j].store & !x.sq[x.rob[j].slot].data_valid;
+end;
+
+function can_issue(var x: Core; j: RobIdx): boolean;
+begin
+  return j < x.rob_count & !x.rob[j].store & !x.rob[j].issued & x.rob[j].wait = SQ_SIZE;
+end;
+
+function can_load_half(var x: Core; j: RobIdx): boolean;
+begin
+  return j < x.rob_count & !x.rob[j].store & !load_done(x.rob[j]) & x.rob[j].issued &
+         !(j = 0 & x.head_asleep) &
+         readable(x, j, load_half(x.rob[j]));
+end;
+
+function can_commit(var x: Core): boolean;
+var k: SqIdx;
+begin
+  if x.rob_count = 0 then
+    return false;
+  elsif !x.rob[0].store then
+    return load_done(x.rob[0]);
+  else
+    k := x.rob[0].slot;
+    return (x.sq[k].addr_valid & x.sq[k].data_valid) |
+           (x.sq[k].split & both_decided(x.sq[k].half) & any_fault(x.sq[k].half));
+  endif;
 end;
 
 ruleset order: 0..1 do
@@ -266,13 +437,21 @@ ruleset order: 0..1 do
       s.mem[w] := 0;
       s.arch[w] := 0;
     endfor;
+    s.tlb_page := 2;
+    s.tlb_kept := false;
+    s.walk_busy := false;
+    s.walk_oldest := false;
+    s.head_passes := 0;
+    s.head_nacked := false;
+    s.head_asleep := false;
+    s.head_first := false;
   end;
 end;
 
--- dispatch; a store may need its D bit set at the head, and S1 may fault
--- in one of its halves
+-- dispatch; the split store may need its D bit set at the head, and one of
+-- its pages may fault
 
-ruleset named: SlotOpt; head: boolean; fault: boolean do
+ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean do
   rule "dispatch"
     s.rob_count < ROB_SIZE &
     (!is_store(s.next_pc) | s.sq_count < SQ_SIZE) &
@@ -282,7 +461,8 @@ ruleset named: SlotOpt; head: boolean; fault: boolean do
        !s.sq[named].addr_valid
      endexists) &
     (!head | is_split(s.next_pc)) &
-    (!fault | is_split(s.next_pc))
+    (!(fault_lo | fault_hi) | is_split(s.next_pc)) &
+    !(fault_lo & fault_hi)
   ==>
   var j: RobIdx;
       k: SqIdx;
@@ -296,16 +476,19 @@ ruleset named: SlotOpt; head: boolean; fault: boolean do
       s.rob[j].pred := named;
       s.sq[k].split := is_split(s.next_pc);
       s.sq[k].committed := false;
-      s.sq[k].needs_head := head;
-      s.sq[k].faults := fault;
-      s.sq[k].hi_done := false;
-      s.sq[k].lo_done := false;
       s.sq[k].addr_valid := false;
       s.sq[k].data_valid := false;
       s.sq[k].lo_landed := false;
+      if s.sq[k].split then
+        s.sq[k].needs_head := head;
+        s.sq[k].faults[0] := fault_lo;
+        s.sq[k].faults[1] := fault_hi;
+        s.sq[k].half[0] := PENDING;
+        s.sq[k].half[1] := PENDING;
+      endif;
       s.sq_count := s.sq_count + 1;
     else
-      s.rob[j].phase := 0;
+      s.rob[j].issued := false;
       s.rob[j].marked := false;
       s.rob[j].wait := named;
       s.rob[j].named := named;
@@ -319,11 +502,7 @@ end;
 
 ruleset j: RobIdx; w: Word do
   rule "sta"
-    j < s.rob_count &
-    s.rob[j].store &
-    !s.sq[s.rob[j].slot].split &
-    !s.sq[s.rob[j].slot].addr_valid &
-    s.rob[j].pred = SQ_SIZE
+    can_sta(s, j)
   ==>
   begin
     s.sq[s.rob[j].slot].addr_valid := true;
@@ -333,48 +512,44 @@ ruleset j: RobIdx; w: Word do
   end;
 end;
 
--- the split store's HI pass, then its LO pass, which decides the fault and
--- makes the address known
+-- one pass of a split store's half. The HI half goes first, and a store
+-- whose page needs its D bit set makes that pass at the head. Once both
+-- halves are decided, the store faults as a whole or its address becomes
+-- known.
 
 ruleset j: RobIdx do
-  rule "sta hi"
-    j < s.rob_count &
-    s.rob[j].store &
-    s.sq[s.rob[j].slot].split &
-    !s.sq[s.rob[j].slot].hi_done &
-    s.rob[j].pred = SQ_SIZE &
-    (!s.sq[s.rob[j].slot].needs_head | j = 0)
+  rule "sta half"
+    can_sta_half(s, j)
   ==>
+  var k: SqIdx;
+      w: Word;
   begin
-    s.sq[s.rob[j].slot].hi_done := true;
-    if !SPLIT_WAKE_AT_LO then
-      wake(s, s.rob[j].slot);
-    endif;
-  end;
-
-  rule "sta lo"
-    j < s.rob_count &
-    s.rob[j].store &
-    s.sq[s.rob[j].slot].split &
-    s.sq[s.rob[j].slot].hi_done &
-    !s.sq[s.rob[j].slot].lo_done
-  ==>
-  begin
-    s.sq[s.rob[j].slot].lo_done := true;
-    if !s.sq[s.rob[j].slot].faults then
-      s.sq[s.rob[j].slot].addr_valid := true;
-      address_known(s, j, !SPLIT_SEARCH_BOTH);
-      wake(s, s.rob[j].slot);
+    k := s.rob[j].slot;
+    w := store_half(s.sq[k]);
+    if lookup(s, j, w) then
+      if s.sq[k].faults[w] & (w = 0 | SPLIT_KEEP_HI_FAULT) then
+        s.sq[k].half[w] := FAULT;
+      else
+        s.sq[k].half[w] := DONE;
+      endif;
+      if w = 1 & !SPLIT_WAKE_AT_LO then
+        wake(s, k);
+      endif;
+      if both_decided(s.sq[k].half) & !any_fault(s.sq[k].half) then
+        s.sq[k].addr_valid := true;
+        address_known(s, j, !SPLIT_SEARCH_BOTH);
+        wake(s, k);
+      endif;
+    elsif !SPLIT_KEEP_HALF_RESULT then
+      s.sq[k].half[1 - w] := PENDING;
     endif;
   end;
 end;
 
 ruleset j: RobIdx; v: Value do
   rule "std"
-    j < s.rob_count &
-    s.rob[j].store &
-    !s.sq[s.rob[j].slot].data_valid &
-    (v = 0 | !marked_live(s))
+    can_std(s, j) &
+    (v = 0 | (!PROGRESS & !marked_live(s)))
   ==>
   begin
     s.sq[s.rob[j].slot].data_valid := true;
@@ -382,43 +557,89 @@ ruleset j: RobIdx; v: Value do
   end;
 end;
 
--- load passes: a one-doubleword load reads in one pass, a split load reads
--- LO and then HI
+-- a load issues: one doubleword is read at once, a split load only records
+-- whether each of its pages will fault
 
-ruleset j: RobIdx; shape: Shape do
+ruleset j: RobIdx; shape: Shape; fault_lo: boolean; fault_hi: boolean do
   rule "load"
-    j < s.rob_count &
-    !s.rob[j].store &
-    s.rob[j].phase = 0 &
-    s.rob[j].wait = SQ_SIZE &
-    ((shape = 1 & readable(s, j, 1)) | (shape != 1 & readable(s, j, 0)))
+    can_issue(s, j) &
+    (shape = 2 | (!fault_lo & !fault_hi)) &
+    !(fault_lo & fault_hi) &
+    (shape != 1 | readable(s, j, 1)) &
+    (shape != 0 | readable(s, j, 0))
   ==>
   begin
+    s.rob[j].issued := true;
     s.rob[j].shape := shape;
-    if shape = 1 then
-      s.rob[j].value[1] := read(s, j, 1);
-      s.rob[j].phase := 2;
-    elsif shape = 0 then
-      s.rob[j].value[0] := read(s, j, 0);
-      s.rob[j].phase := 2;
+    s.rob[j].faults[0] := fault_lo;
+    s.rob[j].faults[1] := fault_hi;
+    if shape = 2 then
+      s.rob[j].half[0] := PENDING;
+      s.rob[j].half[1] := PENDING;
     else
-      s.rob[j].value[0] := read(s, j, 0);
-      s.rob[j].phase := 1;
+      s.rob[j].half[shape] := DONE;
+      s.rob[j].half[1 - shape] := UNUSED;
+      s.rob[j].value[shape] := read(s, j, shape);
     endif;
   end;
 end;
 
-ruleset j: RobIdx do
-  rule "load hi"
-    j < s.rob_count &
-    !s.rob[j].store &
-    s.rob[j].phase = 1 &
-    readable(s, j, 1)
+-- one pass of a split load's half, which may miss in the dtlb, be nacked by
+-- the d-cache or fault. The oldest access is nacked at most once, as the
+-- d-cache's forward-progress rule allows.
+
+ruleset j: RobIdx; nack: boolean do
+  rule "load half"
+    can_load_half(s, j) &
+    (!nack | (PROGRESS & (j != 0 | !s.head_nacked)))
   ==>
+  var w: Word;
+      hit: boolean;
   begin
-    s.rob[j].value[1] := read(s, j, 1);
-    s.rob[j].phase := 2;
+    w := load_half(s.rob[j]);
+    hit := lookup(s, j, w);
+    if hit & nack & !s.rob[j].faults[w] then
+      if j = 0 then
+        s.head_nacked := true;
+      endif;
+      if !SPLIT_KEEP_HALF_RESULT then
+        s.rob[j].half[1 - w] := PENDING;
+      endif;
+    elsif hit then
+      if s.rob[j].faults[w] then
+        s.rob[j].half[w] := FAULT;
+      else
+        s.rob[j].half[w] := DONE;
+        s.rob[j].value[w] := read(s, j, w);
+      endif;
+    elsif !SPLIT_KEEP_HALF_RESULT then
+      s.rob[j].half[1 - w] := PENDING;
+    endif;
   end;
+end;
+
+-- the dtlb
+
+rule "walk answer"
+  PROGRESS & s.walk_busy
+==>
+begin
+  if !s.tlb_kept | s.walk_oldest then
+    s.tlb_page := s.walk_page;
+    s.tlb_kept := s.walk_oldest;
+  endif;
+  s.walk_busy := false;
+  s.walk_oldest := false;
+  s.head_first := s.head_asleep;
+  s.head_asleep := false;
+  undefine s.walk_page;
+end;
+
+rule "other traffic evicts"
+  PROGRESS & s.tlb_page != 2 & !s.tlb_kept
+==>
+begin
+  s.tlb_page := 2;
 end;
 
 -- commit, trap and drain
@@ -426,11 +647,14 @@ end;
 rule "commit load"
   s.rob_count > 0 &
   !s.rob[0].store &
-  s.rob[0].phase = 2
+  load_done(s.rob[0])
 ==>
 begin
-  if s.rob[0].marked then
-    squash(s, 0);
+  if any_fault(s.rob[0].half) then
+    flush(s);
+    s.next_pc := (s.next_pc + 1) % PROG;
+  elsif s.rob[0].marked then
+    flush(s);
   else
     for w: Word do
       if in_shape(s.rob[0].shape, w) then
@@ -450,6 +674,8 @@ rule "commit store"
 var k: SqIdx;
 begin
   k := s.rob[0].slot;
+  assert !(s.sq[k].split & (s.sq[k].faults[0] | s.sq[k].faults[1]))
+    "a split store with a faulting half became drainable";
   s.sq[k].committed := true;
   for w: Word do
     if writes(s.sq[k], w) then
@@ -462,11 +688,12 @@ end;
 rule "trap"
   s.rob_count > 0 &
   s.rob[0].store &
-  s.sq[s.rob[0].slot].lo_done &
-  s.sq[s.rob[0].slot].faults
+  s.sq[s.rob[0].slot].split &
+  both_decided(s.sq[s.rob[0].slot].half) &
+  any_fault(s.sq[s.rob[0].slot].half)
 ==>
 begin
-  squash(s, 0);
+  flush(s);
   s.next_pc := (s.next_pc + 1) % PROG;
 end;
 
@@ -494,30 +721,36 @@ end;
 
 ruleset p: RobIdx do
   rule "mispredict"
-    p < s.rob_count
+    p > 0 & p < s.rob_count
   ==>
   begin
     squash(s, p);
   end;
 end;
 
+rule "interrupt"
+  s.rob_count > 0
+==>
+begin
+  flush(s);
+end;
+
+-- A faulting store must never show its bytes, so no load can take them and
+-- no drain can write them.
+invariant "a split store with a faulting half is visible"
+  forall k: SqIdx do
+    (isundefined(s.sq[k].split) | !s.sq[k].split | !s.sq[k].addr_valid |
+     !(s.sq[k].faults[0] | s.sq[k].faults[1]))
+  endforall;
+
 -- Every state must be able to finish its own instructions without a new
--- dispatch or a mispredict, which could otherwise hide a hang.
+-- dispatch, a mispredict or an interrupt, which could otherwise hide a hang.
+-- A dtlb miss finishes through the walk answer.
 invariant "a load or store cannot proceed"
   s.rob_count = 0 |
-  (!s.rob[0].store & s.rob[0].phase = 2) |
-  (s.rob[0].store & s.sq[s.rob[0].slot].addr_valid & s.sq[s.rob[0].slot].data_valid) |
-  (s.rob[0].store & s.sq[s.rob[0].slot].lo_done & s.sq[s.rob[0].slot].faults) |
+  can_commit(s) |
+  s.walk_busy |
   (exists j: RobIdx do
-     j < s.rob_count &
-     ((s.rob[j].store &
-       ((!s.sq[s.rob[j].slot].split & !s.sq[s.rob[j].slot].addr_valid &
-         s.rob[j].pred = SQ_SIZE) |
-        (s.sq[s.rob[j].slot].split & !s.sq[s.rob[j].slot].hi_done & s.rob[j].pred = SQ_SIZE &
-         (!s.sq[s.rob[j].slot].needs_head | j = 0)) |
-        (s.sq[s.rob[j].slot].split & s.sq[s.rob[j].slot].hi_done &
-         !s.sq[s.rob[j].slot].lo_done) |
-        !s.sq[s.rob[j].slot].data_valid)) |
-      (!s.rob[j].store & s.rob[j].phase = 0 & s.rob[j].wait = SQ_SIZE) |
-      (!s.rob[j].store & s.rob[j].phase = 1 & readable(s, j, 1)))
+     can_sta(s, j) | can_sta_half(s, j) | can_std(s, j) | can_issue(s, j) |
+     can_load_half(s, j)
    endexists);

@@ -10,15 +10,21 @@ MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB WAIT_UC_WRITES DROP_FAILED_STORE
 MURPHI_LSU_RULES := LQ_ADDR_AT_AG KEEP_LANDED_DATA DRAIN_BYPASS ATOMIC_NO_FORWARD STA_SEARCH
 MURPHI_ORDER_RULES := CLEAR_LFST_AT_STA CLEAR_LFST_ON_SQUASH RESTORE_LFST_ON_SQUASH STORE_SET_ORDER \
 	STA_SEARCH
-MURPHI_SPLIT_RULES := SPLIT_SEARCH_BOTH SPLIT_WAKE_AT_LO SPLIT_KEEP_UNTIL_HI_LANDS SPLIT_LOAD_READ_AT_LO
+# the split model runs once for data and once for progress, and each rule is removed in the run
+# that depends on it
+MURPHI_SPLIT_DATA_RULES := SPLIT_SEARCH_BOTH SPLIT_WAKE_AT_LO SPLIT_KEEP_UNTIL_HI_LANDS \
+	SPLIT_LOAD_READ_AT_LO SPLIT_KEEP_HI_FAULT
+MURPHI_SPLIT_PROGRESS_RULES := SPLIT_KEEP_HALF_RESULT DTLB_KEEP_OLDEST
 
-MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass $(MURPHI_BUILD)/lsu_split.pass \
+MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass \
+	$(MURPHI_BUILD)/lsu_split_data.pass $(MURPHI_BUILD)/lsu_split_progress.pass \
 	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
 
 MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail) \
-	$(foreach rule,$(MURPHI_SPLIT_RULES),$(MURPHI_BUILD)/lsu_split_no_$(rule).fail)
+	$(foreach rule,$(MURPHI_SPLIT_DATA_RULES),$(MURPHI_BUILD)/lsu_split_data_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_SPLIT_PROGRESS_RULES),$(MURPHI_BUILD)/lsu_split_progress_no_$(rule).fail)
 
 .PHONY: model-variants
 
@@ -41,8 +47,11 @@ $(MURPHI_BUILD)/mem_msg.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/lsu_order.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD)
 	cp $< $@
 
-$(MURPHI_BUILD)/lsu_split.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
-	cp $< $@
+$(MURPHI_BUILD)/lsu_split_data.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: false;/' $< > $@
+
+$(MURPHI_BUILD)/lsu_split_progress.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: true;/' $< > $@
 
 # copies with one design rule switched off
 $(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
@@ -57,13 +66,18 @@ $(MURPHI_BUILD)/lsu_order_no_%.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
-$(MURPHI_BUILD)/lsu_split_no_%.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+$(MURPHI_BUILD)/lsu_split_data_no_%.m: $(MURPHI_BUILD)/lsu_split_data.m
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
-# the ordering model runs on three threads of a shared machine
-$(MURPHI_BUILD)/lsu_order%.c: MURPHI_THREADS := --threads 3
-$(MURPHI_BUILD)/lsu_split%.c: MURPHI_THREADS := --threads 1
+$(MURPHI_BUILD)/lsu_split_progress_no_%.m: $(MURPHI_BUILD)/lsu_split_progress.m
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+# the ordering and split models run on two threads of a shared machine; a pattern's stem
+# cannot be empty, so the ordering model is named as well
+$(MURPHI_BUILD)/lsu_order.c $(MURPHI_BUILD)/lsu_order_no_%.c: MURPHI_THREADS := --threads 2
+$(MURPHI_BUILD)/lsu_split_%.c: MURPHI_THREADS := --threads 2
 
 $(MURPHI_BUILD)/%.c: $(MURPHI_BUILD)/%.m
 	rumur --quiet $(MURPHI_THREADS) --output $@ $<
