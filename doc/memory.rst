@@ -951,25 +951,52 @@ Split-store model
 ~~~~~~~~~~~~~~~~~
 
 ``dgf_lsu_split.m`` checks the split of misaligned accesses in the LD and
-ST pipes, without waiting for the ROB head. It runs a loop
-of three static instructions: a plain store to either of two doublewords
-(LO and HI) and a split store that writes both, in either order, then a
-load that reads LO, HI or both as a split load. Two doublewords are the
-least in which a half of the split store can meet a younger load. As in the ordering model, each rule firing is one event in
-any order. The split store makes its HI pass and then its LO pass, the LO
-pass decides a fault and makes the address known, and a store may have to
-wait for the head before its HI pass (a D bit to set). The split load makes
-a LO pass and then a HI pass. The predictor is left free: at dispatch a
-load may name any older store whose address is unknown, and a store may
-name an older one. A split store may fault, and a faulting store traps at
-the head and is skipped. The drain writes LO and then HI. Sizes are a
-three-entry ROB and a two-entry store queue.
+ST pipes, without waiting for the ROB head. It runs a loop of three static
+instructions: a plain store to either of two doublewords (LO and HI) and a
+split store that writes both, in either order, then a load that reads LO,
+HI or both as a split load. The two doublewords lie in two pages, so each
+half of a split access is translated on its own. As in the ordering model,
+each rule firing is one event in any order. The predictor is left free: at
+dispatch a load may name any older store whose address is unknown, and a
+store may name an older one. Interrupts and mispredicts may squash any
+part of the window. Sizes are a three-entry ROB and a two-entry store
+queue.
 
-The model checks that every committed load returns the youngest older
-store of each doubleword it reads, that a load is never marked by the
-store it waited on, and that in every state the in-flight instructions
-can finish without a new dispatch or a mispredict, so no load waits for
-ever (a load named on a faulting store is released by the trap).
+The passes follow the rules above. Each half has its own state in the
+queue entry (pending, done or faulted), which a stop of the other half
+leaves alone. A split load makes its LO pass and then its HI pass, and a
+LO fault completes it at once. A split store makes its HI pass and then its
+LO pass. Its address becomes known, with the search of younger loads and
+the wake of waiting ones, only when both halves are done without a fault,
+and a store with a faulting half traps at the head and is skipped. The HI
+pass of a store may have to wait for the head to set a D bit. At dispatch
+either page of a split access may be chosen to fault, but not both. The
+drain writes LO and then HI.
+
+The model runs twice. The data run lets every DTLB lookup hit, and its
+stores write marked values. The progress run writes no marked value and
+models a DTLB of one entry with one miss register. The two pages of a
+split access then evict each other, and other traffic may evict the entry
+at any time unless it holds the answer kept for the oldest access. A half
+pass that misses launches a walk, or waits for the walk out, and a split
+load's half may also be nacked. The oldest access sleeps after a miss until
+the next answer, and it retries before any younger access launches a walk,
+as the load queue's oldest-first replay gives. The D-cache forward-progress
+rule is represented by a single nack of the oldest access.
+
+The model checks that:
+
+* every committed load returns the youngest older store of each
+  doubleword it reads, and a load is never marked by the store it waited
+  on,
+* a split store with a faulting half never makes its address known, so
+  none of its bytes can be forwarded, committed or drained,
+* the oldest access makes at most nine DTLB lookups before it completes
+  (three for each half and three more after its nack), so neither half
+  can keep the other from finishing,
+* in every state the in-flight instructions can finish without a new
+  dispatch, a mispredict or an interrupt, so no load waits for ever (a
+  load named on a faulting store is released by the trap).
 
 LSU pipeline model
 ~~~~~~~~~~~~~~~~~~
@@ -1024,20 +1051,26 @@ Results
    * - Store-set ordering
      - 2 loads, 2 stores, 2 addresses, 2 sets
      - 482,969
-     - 27
+     - 26
      - no error
-   * - Split store
+   * - Split accesses, data
      - 1 load, 1 store, 1 split store, 2 doublewords
-     - 178,060
-     - 8
+     - 471,080
+     - 103
+     - no error
+   * - Split accesses, progress
+     - the same, with a DTLB of one entry
+     - 2,888,456
+     - 185
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included, on three threads for the ordering model and on one for the
-split-store model. Each of the ordering model's five rules, removed alone,
-gives an error after at most 136,373 states (16 s). Each of the
-split-store model's four rules, removed alone, gives an error after at
-most 25,218 states (3 s).
+included, and on two threads for the ordering and split-store models. Each of
+the ordering model's five rules, removed alone, gives an error after at
+most 136,373 states (16 s). Each of the split-store model's five data rules,
+removed alone, gives an error in the data run after at most 60,318 states
+(2 s), and each of its two progress rules in the progress run after at
+most 1,010,865 states (46 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1065,9 +1098,12 @@ instructions, because the progress check already refuses a wait that
 needs a later instruction to end. It does not check that a trained pair
 stops violating after a clear of the ID table, nor any interval.
 
-The split-store model has one load, so two split loads never compete for
-the split buffers, and it leaves out the DTLB and its retries, the
-upper-page registers, byte masks within a doubleword, and the drain
+The split-store model has one load and one split store, so two split loads never
+compete for the split buffers and two split stores never compete for the
+upper-page registers. It leaves out a split store inside one page (one
+pass), a D bit needed by the LO half, an access whose two pages both
+fault and the order in which their faults are reported, the second miss
+register of the DTLB, byte masks within a doubleword, and the drain
 pipeline and merging.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
@@ -1150,6 +1186,19 @@ Decisions made while modelling
      - From its LO pass on. Counted only once the HI pass completes, a
        STA to the lower bytes between the two passes marks nothing, and
        the load commits the old lower bytes (``SPLIT_LOAD_READ_AT_LO``).
+   * - Is a finished half repeated when the other half stops?
+     - No. Repeated, the oldest split load whose pages evict each other
+       in the DTLB loses its LO translation to the walk of its HI page and
+       the reverse, and never completes (``SPLIT_KEEP_HALF_RESULT``).
+   * - Must the fault of the HI pass be kept until the LO pass?
+     - Yes. A split store whose HI fault is dropped makes its address known
+       after the LO pass, commits, and drains bytes into the page that
+       faulted (``SPLIT_KEEP_HI_FAULT``).
+   * - Does the DTLB need to keep the oldest access's answer for split
+       halves as well?
+     - Yes. Without it, other traffic evicts the translation of the oldest
+       access's half before its retry, as often as it likes
+       (``DTLB_KEEP_OLDEST``).
 
 Clearing ``VISIBLE_UNTIL_LANDING``, which hides a store from the search
 once its drain has started, produces no error at the checked sizes. The
@@ -1270,6 +1319,27 @@ model's comparison passes and the stated AXI order holds.
        store to its lower bytes whose address comes 4 to 19 cycles late,
        so the address meets every cycle around the load's passes. Every
        load returns the stored bytes.
+   * - ``tb_lsu`` (``lsu_misaligned``, ``lsu_split_random``)
+     - ``SPLIT_KEEP_HALF_RESULT``
+     - Split loads across the page at 0x80000ffe, issued 4 to 23 cycles
+       after a split store to the same bytes, and random streams of split
+       accesses across the page with DTLB flushes and nacks. Every access
+       completes, and no run goes 3,000 cycles without a commit.
+   * - ``core_lsu_split_perm_s_sv39``, ``core_lsu_split_perm_s_sv48``,
+       ``core_lsu_split_perm_u_sv39``, ``core_lsu_split_perm_u_sv48``,
+       ``tb_lsu`` (``lsu_split_random``)
+     - ``SPLIT_KEEP_HI_FAULT``
+     - Split stores behind two divides from a writable page into a
+       read-only, invalid or other-privilege page. Each takes a store page
+       fault with ``mtval`` at the first byte of the upper page, and no
+       byte changes on either page. In the testbench, split stores into a
+       faulting upper page fault and leave memory unchanged.
+   * - ``tb_lsu`` (``lsu_split_random``)
+     - ``DTLB_KEEP_OLDEST``
+     - Random streams of split accesses across the page, whose two pages
+       share the DTLB with the other accesses of the stream, under DTLB
+       flushes and walks of 1 to 6 cycles. No run goes 3,000 cycles
+       without a commit.
    * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded

@@ -73,8 +73,8 @@ Other checks
        run against the test named in its row. Survivors and their reasons
        are in ``dv/mutants/waivers.txt``.
    * - ``make model``
-     - The Murphi models of the cache messages, the LSU pipeline and
-       store-set ordering; see the memory chapter.
+     - The Murphi models of the cache messages, the LSU pipeline,
+       store-set ordering and split accesses; see the memory chapter.
    * - ``make measure``
      - The performance figures of the README, from the core's counters, the
        memory model and a bound probe that times mispredicted branches.
@@ -186,6 +186,64 @@ taken after a flush must match the page tables as they are after it.
 Every run must show each kind of stimulus (fills, faults, A/D updates,
 split superpages, bus errors, ``sfence.vma`` with both walkers busy, resets
 during a walk, shared misses, walk and page-walk-cache events), or it fails.
+
+LSU testbench
+-------------
+
+``dv/unit/lsu/tb_lsu.sv`` drives dgf_lsu through its dispatch, issue,
+commit and flush ports, and models the D-cache, the store drain, the
+atomic port and the walks behind the DTLB. Each committed load is compared
+byte for byte with a reference memory written in program order, and each
+committed store with its address, size and data. Memory behind the cache
+must equal the reference whenever the store queue is empty. The cache
+model nacks loads, misses with random refill times, evicts lines and
+answers drains out of order. The walk model answers after 1 to 6 cycles,
+flushes the DTLB now and then, and in translated runs maps every page to
+itself with one page that faults. Branch kills and flushes fall between
+random operations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Test
+     - Seed
+     - Stimulus and checks
+   * - ``lsu``
+     - 1
+     - Directed ordering cases, random streams with a reset in mid-traffic,
+       heavy back-pressure with fill errors, and an S-mode run under Sv39.
+   * - ``lsu_order``
+     - 2
+     - A loop of eight operations over one window. Violation events,
+       ordering flushes, store-set waits, store-data waits and loads that
+       merge two stores must all be counted.
+   * - ``lsu_misaligned``
+     - 3
+     - Accesses of every size across a doubleword, a line and the page,
+       bare and with either page faulting, then the split-store cases of
+       the memory chapter. Split loads and split stores must be checked.
+   * - ``lsu_split_pipe``
+     - 4
+     - Split loads and stores behind a store that holds the head for 80
+       cycles. All nine must complete before it commits, and split accesses
+       must forward in both directions.
+   * - ``lsu_split_random``
+     - 5
+     - Random streams in which about half of the accesses cross a
+       doubleword, a line or the page: 1,440 operations bare, 720 in S-mode
+       under Sv39 with the upper page faulting, and 720 in U-mode under
+       Sv48 with the lower page faulting, with loads nacked one time in
+       ten.
+
+``lsu_split_random`` fails unless each of these counts is above zero:
+split loads and split stores checked at commit, split loads and split
+stores that completed before reaching the ROB head, loads flushed for
+ordering that a split store marked, split accesses that faulted in their
+lower page and in their upper page, DTLB misses (event 5) and nacks. The
+ports do not name the store that marked a load, so the testbench counts a
+flushed load as marked by a split store when a split store to its bytes
+completed its address pass after the load issued.
 
 L1 TLB testbenches
 ------------------
@@ -313,7 +371,11 @@ Corner cases
        instruction that straddles the boundary its own pc with the address
        of the faulting half in ``mtval``.
    * - A misaligned store crossing into a page without permission
-     - ``core_misaligned_perm``
+     - ``core_misaligned_perm``,
+       ``core_lsu_split_perm_s_sv39``,
+       ``core_lsu_split_perm_s_sv48``,
+       ``core_lsu_split_perm_u_sv39``,
+       ``core_lsu_split_perm_u_sv48``
      - Stores of 2, 4 and 8 bytes (also ``fsd``) cross from a writable page
        into a read-only or invalid one, and the other way. Each takes a
        store page fault with the instruction's pc, and no byte changes on
@@ -322,7 +384,13 @@ Corner cases
        page when only the second half faults, else the store's own address.
        It repeats each store behind two divides that it does not use, so it
        issues long before it reaches the head, and a younger load of the
-       stored bytes follows it.
+       stored bytes follows it. The ``core_lsu_split_perm`` programs run in S-mode and
+       U-mode under Sv39 and Sv48. Every store and load there waits behind
+       two divides, and crosses into or out of a read-only page (stores), an
+       invalid page, or a page of the other privilege (a supervisor page in
+       U-mode, a user page in S-mode with SUM clear). Each takes a page
+       fault with its own pc and the ``mtval`` above, no byte changes on
+       either page, and a load leaves its destination alone.
    * - An LR/SC reservation broken by an interrupt
      - ``core_lrsc_irq``
      - The timer interrupt sweeps across an LR/SC loop one cycle later each
