@@ -1737,7 +1737,7 @@ module tb_lsu;
     default_knobs();
 
     $display(
-        "split random: split loads %0d (%0d completed before the head), split stores %0d (%0d before the head)",
+        "split random: split loads checked %0d, completed before the head %0d; split stores checked %0d, completed before the head %0d",
         n_split_loads_checked, n_split_loads_early, n_split_stores_checked, n_split_stores_early);
     $display(
         "split random: loads marked by split stores %0d, split faults in the lower page %0d, upper page %0d, DTLB misses %0d, nacks %0d",
