@@ -968,14 +968,16 @@ HI or both as a split load. The two doublewords lie in two pages, so each
 half of a split access is translated on its own. As in the ordering model,
 each rule firing is one event in any order. The predictor is left free: at
 dispatch a load may name any older store whose address is unknown, and a
-store may name an older one. Interrupts and mispredicts may squash any
-part of the window. Sizes are a three-entry ROB and a two-entry store
-queue.
+store may name an older one. A mispredict may squash any instruction but
+the oldest, with everything younger, and an interrupt may flush the whole
+window. Sizes are a three-entry ROB and a two-entry store queue.
 
 The passes follow the rules above. Each half has its own state in the
 queue entry (pending, done or faulted), which a stop of the other half
 leaves alone. A split load makes its LO pass and then its HI pass, and a
-LO fault completes it at once. A split store makes its HI pass and then its
+LO fault completes it at once. A LO pass that the D-cache stops (a nack or
+a miss) while no half is kept may turn the load to its HI half first, once.
+A split store makes its HI pass and then its
 LO pass. Its address becomes known, with the search of younger loads and
 the wake of waiting ones, only when both halves are done without a fault,
 and a store with a faulting half traps at the head and is skipped. The HI
@@ -984,15 +986,19 @@ either page of a split access may be chosen to fault, but not both. The
 drain writes LO and then HI.
 
 The model runs twice. The data run lets every DTLB lookup hit, and its
-stores write marked values. The progress run writes no marked value and
-models a DTLB of one entry with one miss register. The two pages of a
+stores write marked values. The progress run is cut down to finish within
+five minutes: it writes no marked value, has no interrupts, places the
+split store before the plain one, and lets the predictor name nothing, so
+waits on named stores are checked in the data run alone. It models a DTLB
+of one entry with one miss register. The two pages of a
 split access then evict each other, and other traffic may evict the entry
 at any time unless it holds the answer kept for the oldest access. A half
-pass that misses launches a walk, or waits for the walk out, and a split
-load's half may also be nacked. The oldest access sleeps after a miss until
-the next answer, and it retries before any younger access launches a walk,
-as the load queue's oldest-first replay gives. The D-cache forward-progress
-rule is represented by a single nack of the oldest access.
+pass that misses launches a walk, or waits for the walk out. The oldest
+access sleeps after a DTLB miss until the next answer, and it retries
+before any younger access launches a walk, as the load queue's
+oldest-first replay gives. The D-cache forward-progress rules are
+represented by a single D-cache stop of the oldest access, while the passes
+of other loads may be stopped at will in both runs.
 
 The model checks that:
 
@@ -1002,7 +1008,7 @@ The model checks that:
 * a split store with a faulting half never makes its address known, so
   none of its bytes can be forwarded, committed or drained,
 * the oldest access makes at most nine DTLB lookups before it completes
-  (three for each half and three more after its nack), so neither half
+  (three for each half and three more after its D-cache stop), so neither half
   can keep the other from finishing,
 * in every state the in-flight instructions can finish without a new
   dispatch, a mispredict or an interrupt, so no load waits for ever (a
@@ -1065,22 +1071,22 @@ Results
      - no error
    * - Split accesses, data
      - 1 load, 1 store, 1 split store, 2 doublewords
-     - 471,080
-     - 103
+     - 901,656
+     - 65
      - no error
    * - Split accesses, progress
-     - the same, with a DTLB of one entry
-     - 2,888,456
-     - 185
+     - the same, cut down as stated, with a DTLB of one entry
+     - 852,330
+     - 98
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
 included, and on two threads for the ordering and split-store models. Each of
 the ordering model's five rules, removed alone, gives an error after at
 most 136,373 states (16 s). Each of the split-store model's five data rules,
-removed alone, gives an error in the data run after at most 60,318 states
-(2 s), and each of its two progress rules in the progress run after at
-most 1,010,865 states (46 s).
+removed alone, gives an error in the data run after at most 82,032 states
+(3 s), and each of its two progress rules in the progress run after at
+most 263,650 states (16 s).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1192,10 +1198,11 @@ Decisions made while modelling
      - Until its upper write has landed. Released when the lower write
        lands, a load of the upper bytes reads them from the cache before
        the upper write, and returns the old bytes (``SPLIT_KEEP_UNTIL_HI_LANDS``).
-   * - When has a split load read its lower doubleword?
-     - From its LO pass on. Counted only once the HI pass completes, a
-       STA to the lower bytes between the two passes marks nothing, and
-       the load commits the old lower bytes (``SPLIT_LOAD_READ_AT_LO``).
+   * - When has a split load read the half that it keeps?
+     - From the pass of that half on. Counted only once the other pass
+       completes, a STA to the kept bytes between the two passes marks
+       nothing, and the load commits the old bytes
+       (``SPLIT_LOAD_READ_AT_LO``).
    * - Is a finished half repeated when the other half stops?
      - No. Repeated, the oldest split load whose pages evict each other
        in the DTLB loses its LO translation to the walk of its HI page and
@@ -1405,15 +1412,14 @@ Further programs check ordering cases that no model covers:
      - Four split loads, then four split stores, behind two dependent
        divides in a loop of 16 rounds. A round may take at most 9/8 of the
        cycles of the same round with aligned accesses, since the split
-       halves run under the divides instead of at the head. It fails while
-       crossing accesses wait for the head (983 against 792 cycles for the
-       loads).
+       halves run under the divides instead of at the head. Split loads
+       and split stores each take 792 cycles, as aligned ones do.
    * - ``tb_lsu`` (``lsu_split_pipe``)
      - Split loads and stores across a doubleword, a line and the page,
        behind a store that holds the head for 80 cycles waiting for its
        data. Each completes before that store commits, loads take bytes
        forwarded from split stores, and a split load takes forwarded
-       bytes. It fails while crossing accesses wait for the head.
+       bytes.
    * - ``dv/tests/cases/directed/lrsc_evict.S``
      - LR, a wait of 512 cycles (four times the 128-cycle hold), then
        loads of 16 lines of the reserved line's D-cache set. The SC fails

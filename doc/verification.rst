@@ -37,7 +37,11 @@ Test suites
        recovery.
    * - Random programs
      - ``dv/scripts/randgen.py`` with seeds 1 to 8, integer and with FP,
-       and seeds 1 to 4 in the recovery mode (``randrec_<seed>``).
+       seeds 1 to 4 in the recovery mode (``randrec_<seed>``), and seeds 1
+       and 2 with misaligned loads and stores (``randmis_<seed>``). Spike
+       traps misaligned accesses, so the ``randmis`` programs run only on
+       the core. Their accesses cross doublewords and lines but stay inside
+       the 4 KiB data window.
    * - Reset runs
      - Directed programs run again from the start after a reset that is
        asserted while the memory model holds both reads and writes, as the

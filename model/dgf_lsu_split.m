@@ -9,11 +9,12 @@
 -- dgf_lsu_order.m.
 --
 -- The model is checked twice. For data, every lookup hits and stores write
--- marked values. For progress, stores write no marked value, and the DTLB
--- has one entry and one miss register, so the pages of the two halves evict
--- each other, and other traffic may evict the entry at any time unless it
--- is kept for the oldest access. Plain accesses hit. A miss puts the oldest
--- access to sleep until the next walk answer.
+-- marked values. For progress, stores write no marked value, the split
+-- store comes first, the predictor names nothing and nothing interrupts.
+-- The DTLB then has one entry and one miss register, so the pages of the
+-- two halves evict each other, and other traffic may evict the entry at any
+-- time unless it is kept for the oldest access. Plain accesses hit. A miss
+-- puts the oldest access to sleep until the next walk answer.
 
 const
   PROG: 3;
@@ -60,6 +61,7 @@ type
     half: array [Word] of Half;
     value: array [Word] of Value;
     faults: array [Word] of boolean;
+    upper_first: boolean;
     marked: boolean;
     wait: SlotOpt;
     named: SlotOpt;
@@ -227,18 +229,24 @@ function has_read(e: RobEntry; w: Word): boolean;
 begin
   if !e.issued | e.half[w] != DONE then
     return false;
-  elsif e.shape = 2 & w = 0 & !SPLIT_LOAD_READ_AT_LO then
-    return e.half[1] = DONE;
+  elsif e.shape = 2 & !SPLIT_LOAD_READ_AT_LO then
+    return e.half[1 - w] = DONE;
   else
     return true;
   endif;
 end;
 
--- a split load works on LO until it is decided, then on HI; a split store
--- on HI, then LO
+-- a split load works on LO until it is decided, then on HI, unless it has
+-- turned to HI first; a split store works on HI, then LO
 function load_half(e: RobEntry): Word;
 begin
-  if e.half[0] = PENDING then
+  if e.upper_first then
+    if e.half[1] = PENDING then
+      return 1;
+    else
+      return 0;
+    endif;
+  elsif e.half[0] = PENDING then
     return 0;
   else
     return 1;
@@ -428,7 +436,11 @@ ruleset order: 0..1 do
   startstate "reset"
   begin
     undefine s;
-    s.split_pc := order;
+    if PROGRESS then
+      s.split_pc := 0;
+    else
+      s.split_pc := order;
+    endif;
     s.next_pc := 0;
     s.rob_count := 0;
     s.sq_head := 0;
@@ -456,7 +468,7 @@ ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean do
     s.rob_count < ROB_SIZE &
     (!is_store(s.next_pc) | s.sq_count < SQ_SIZE) &
     (named = SQ_SIZE |
-     exists i: RobIdx do
+     !PROGRESS & exists i: RobIdx do
        i < s.rob_count & s.rob[i].store & s.rob[i].slot = named &
        !s.sq[named].addr_valid
      endexists) &
@@ -570,6 +582,7 @@ ruleset j: RobIdx; shape: Shape; fault_lo: boolean; fault_hi: boolean do
   ==>
   begin
     s.rob[j].issued := true;
+    s.rob[j].upper_first := false;
     s.rob[j].shape := shape;
     s.rob[j].faults[0] := fault_lo;
     s.rob[j].faults[1] := fault_hi;
@@ -584,14 +597,18 @@ ruleset j: RobIdx; shape: Shape; fault_lo: boolean; fault_hi: boolean do
   end;
 end;
 
--- one pass of a split load's half, which may miss in the dtlb, be nacked by
--- the d-cache or fault. The oldest access is nacked at most once, as the
--- d-cache's forward-progress rule allows.
+-- one pass of a split load's half, which may miss in the dtlb, be stopped
+-- by the d-cache (a nack or a miss) or fault. The oldest access is stopped
+-- at most once, as the d-cache's forward-progress rules allow. A LO pass
+-- that the d-cache stops while no half is kept may turn the load to its HI
+-- half first, once.
 
-ruleset j: RobIdx; nack: boolean do
+ruleset j: RobIdx; nack: boolean; turn: boolean do
   rule "load half"
     can_load_half(s, j) &
-    (!nack | (PROGRESS & (j != 0 | !s.head_nacked)))
+    (!nack | !PROGRESS | j != 0 | !s.head_nacked) &
+    (!turn | (nack & load_half(s.rob[j]) = 0 & s.rob[j].half[1] = PENDING &
+              !s.rob[j].upper_first))
   ==>
   var w: Word;
       hit: boolean;
@@ -601,6 +618,9 @@ ruleset j: RobIdx; nack: boolean do
     if hit & nack & !s.rob[j].faults[w] then
       if j = 0 then
         s.head_nacked := true;
+      endif;
+      if turn then
+        s.rob[j].upper_first := true;
       endif;
       if !SPLIT_KEEP_HALF_RESULT then
         s.rob[j].half[1 - w] := PENDING;
@@ -728,8 +748,10 @@ ruleset p: RobIdx do
   end;
 end;
 
+-- the progress run leaves interrupts out to stay small; a flush only starts
+-- a new oldest access
 rule "interrupt"
-  s.rob_count > 0
+  !PROGRESS & s.rob_count > 0
 ==>
 begin
   flush(s);
