@@ -1196,9 +1196,11 @@ Decisions made while modelling
        address is still unknown, passes the store, and is then marked by
        the store it waited on (``SPLIT_WAKE_AT_LO``).
    * - How long does a split store stay matched by the search?
-     - Until its upper write has landed. Released when the lower write
-       lands, a load of the upper bytes reads them from the cache before
-       the upper write, and returns the old bytes (``SPLIT_KEEP_UNTIL_HI_LANDS``).
+     - Its LO bytes until the LO write has landed, and its HI bytes until
+       the HI write has landed. With the HI bytes released when the LO
+       write lands, a load of the upper bytes reads them from the cache
+       before the upper write, and returns the old bytes
+       (``SPLIT_KEEP_UNTIL_HI_LANDS``).
    * - When has a split load read the half that it keeps?
      - From the pass of that half on. Counted only once the other pass
        completes, a STA to the kept bytes between the two passes marks

@@ -23,8 +23,8 @@ const
   PROGRESS: false;
 
   -- each half of the oldest access needs at most three lookups (one behind
-  -- a younger walk, one that walks, one that hits), and its one nack costs
-  -- three more because the hit gives up the kept entry
+  -- a younger walk, one that walks, one that hits), and its one d-cache
+  -- stop costs three more because the hit gives up the kept entry
   MAX_HEAD_PASSES: 9;
 
   -- rules of the design; clearing one reproduces its counterexample
@@ -139,12 +139,14 @@ begin
   return c;
 end;
 
+-- a split store's LO bytes are matched until its LO write lands, and its HI
+-- bytes until its HI write lands
 function writes(e: SqEntry; w: Word): boolean;
 begin
   if !e.addr_valid then
     return false;
   elsif e.split then
-    return !(e.lo_landed & !SPLIT_KEEP_UNTIL_HI_LANDS);
+    return !(e.lo_landed & (w = 0 | !SPLIT_KEEP_UNTIL_HI_LANDS));
   else
     return e.addr = w;
   endif;
