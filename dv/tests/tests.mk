@@ -29,6 +29,8 @@ RANDSYS := $(TESTS_ROOT)/../scripts/randsys.py
 SYSTEM_SEEDS ?= 1 2 3 4 5 6 7 8
 RANDOM_TESTS += $(addprefix randsys_,$(SYSTEM_SEEDS))
 $(foreach seed,$(SYSTEM_SEEDS),$(eval TB_ARGS_randsys_$(seed) := +irq_lines=7 +irq_gap=3000))
+MISALIGNED_SEEDS ?= 1 2
+RANDOM_TESTS += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 
 # These need devices or behaviour that Spike lacks (the timer and interrupt
 # registers, the ordering device, misaligned accesses done in hardware); the
@@ -59,6 +61,11 @@ TESTS_CORE_ONLY += lsu_split_rate
 TESTS_CORE_ONLY += counters
 # privileged random programs use the timer and interrupt devices
 TESTS_CORE_ONLY += $(addprefix randsys_,$(SYSTEM_SEEDS))
+TESTS_CORE_ONLY += lsu_split_perm_s_sv39
+TESTS_CORE_ONLY += lsu_split_perm_s_sv48
+TESTS_CORE_ONLY += lsu_split_perm_u_sv39
+TESTS_CORE_ONLY += lsu_split_perm_u_sv48
+TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
@@ -94,6 +101,9 @@ $(TESTS_BUILD)/randrec_%.S: $(RANDGEN) | $(TESTS_BUILD)
 # traps, interrupts, CSR, page-table and code changes among the random blocks, in M and S-mode
 $(TESTS_BUILD)/randsys_%.S: $(RANDSYS) $(RANDGEN) | $(TESTS_BUILD)
 	$(PYTHON) $(RANDSYS) --seed $* -o $@
+# misaligned loads and stores, which split across doublewords and lines
+$(TESTS_BUILD)/randmis_%.S: $(RANDGEN) | $(TESTS_BUILD)
+	$(PYTHON) $(RANDGEN) --seed $* --misaligned -o $@
 
 $(TESTS_BUILD)/rand%.elf: $(TESTS_BUILD)/rand%.S $(TESTS_COMMON)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
@@ -108,7 +118,7 @@ $(TESTS_BUILD):
 	mkdir -p $@
 
 .PRECIOUS: $(TESTS_BUILD)/%.elf $(TESTS_BUILD)/rand_%.S $(TESTS_BUILD)/randfp_%.S \
-  $(TESTS_BUILD)/randrec_%.S $(TESTS_BUILD)/randsys_%.S
+  $(TESTS_BUILD)/randrec_%.S $(TESTS_BUILD)/randsys_%.S $(TESTS_BUILD)/randmis_%.S
 
 # Spike sees main memory and the device page as plain memory. Its own UART
 # would sit on the device page, so it gets a device tree without one. Its exit
