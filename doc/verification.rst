@@ -392,10 +392,10 @@ netlist of the core.
 
 The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
-netlists of dgf_icache, dgf_decode, dgf_dispatch, dgf_dcache, dgf_mmu and
-dgf_l2 (at 256 sets). Every proof but those of dgf_decode took the
-reference's unknown values as don't-care. The routed netlists of the other
-units and of the layout parts of dgf_issue and dgf_lsu were not checked.
+netlists of every unit but dgf_fetch and dgf_intex, with dgf_l2 at 256
+sets. Every proof but those of dgf_decode took the reference's unknown
+values as don't-care. The routed netlists of dgf_fetch, dgf_intex and the
+layout parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
@@ -476,9 +476,17 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 169
      - equivalent
+   * - dgf_rename
+     - routed
+     - 65
+     - equivalent
    * - dgf_dispatch
      - routed
      - 16
+     - equivalent
+   * - dgf_fpu
+     - routed
+     - 82
      - equivalent
    * - dgf_dcache
      - routed
@@ -491,5 +499,9 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_l2 (256 sets)
      - routed
      - 25
+     - equivalent
+   * - dgf_rob
+     - routed
+     - 83
      - equivalent
 
