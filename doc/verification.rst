@@ -392,10 +392,10 @@ netlist of the core.
 
 The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
-netlists of the nine units in the table, with dgf_l2 at 256 sets. Every
+netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
 proof but those of dgf_decode took the reference's unknown values as
-don't-care. The routed netlists of dgf_fetch, dgf_intex and the layout
-parts of dgf_issue and dgf_lsu were not checked.
+don't-care. The routed netlists of dgf_intex and the layout parts of
+dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
@@ -467,6 +467,10 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_rob
      - synthesized
      - 53
+     - equivalent
+   * - dgf_fetch
+     - routed
+     - 57
      - equivalent
    * - dgf_icache
      - routed
