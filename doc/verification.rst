@@ -394,8 +394,9 @@ The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
 netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
 proof but those of dgf_decode took the reference's unknown values as
-don't-care. The routed netlists of dgf_intex and the layout parts of
-dgf_issue and dgf_lsu were not checked.
+don't-care. The proof of dgf_intex's routed netlist was still searching
+after 1,380 s and was stopped, so it has no result, and the routed layout
+parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
