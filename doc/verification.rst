@@ -605,10 +605,11 @@ netlist of the core.
 
 The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
-netlists of dgf_icache, dgf_decode, dgf_dispatch, dgf_dcache, dgf_mmu and
-dgf_l2 (at 256 sets). Every proof but those of dgf_decode took the
-reference's unknown values as don't-care. The routed netlists of the other
-units and of the layout parts of dgf_issue and dgf_lsu were not checked.
+netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
+proof but those of dgf_decode took the reference's unknown values as
+don't-care. The proof of dgf_intex's routed netlist was still searching
+after 1,380 s and was stopped, so it has no result, and the routed layout
+parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
@@ -681,6 +682,10 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - synthesized
      - 53
      - equivalent
+   * - dgf_fetch
+     - routed
+     - 57
+     - equivalent
    * - dgf_icache
      - routed
      - 14
@@ -689,9 +694,17 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 169
      - equivalent
+   * - dgf_rename
+     - routed
+     - 65
+     - equivalent
    * - dgf_dispatch
      - routed
      - 16
+     - equivalent
+   * - dgf_fpu
+     - routed
+     - 82
      - equivalent
    * - dgf_dcache
      - routed
@@ -704,5 +717,9 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_l2 (256 sets)
      - routed
      - 25
+     - equivalent
+   * - dgf_rob
+     - routed
+     - 83
      - equivalent
 
