@@ -112,6 +112,9 @@ def main():
         stage = "synthesis"
     elif args.flow_status != 0:
         stage = failed_stage(logs)
+        route_drc = work / "reports" / PLATFORM / args.unit / VARIANT / "5_route_drc.rpt"
+        if route_drc.is_file():
+            values["drc"] = len(re.findall(r"^violation type:", route_drc.read_text(), re.M))
     else:
         try:
             values = collect(work, args.unit)
