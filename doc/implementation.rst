@@ -127,3 +127,41 @@ hold_wc_ps             worst hold slack at WC
 runtime_s              synthesis and layout, in seconds
 failed_stage           stage the flow stopped in, or none
 =====================  ========================================================
+
+Results
+-------
+
+The table gives the runs of ``make pnr`` on this release, one unit at a
+time with four threads on a shared machine. Slacks are in picoseconds, and
+the runtime covers synthesis and layout. Synthesized cells exclude macros, and
+laid-out cells include the hold and repair buffers.
+
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+dgf_fetch                   35,231         -       -        -  2136         -        -         -        -       696    fail
+dgf_icache                  12,933    24,521       6     43.3     0     721.1     10.9    1033.9     17.1       204    pass
+dgf_decode                  21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
+dgf_rename                  28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
+dgf_dispatch                11,667    18,706       0     29.5     0     192.2      6.5     843.6     56.5       169    pass
+dgf_intex                   36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
+dgf_fpu                     28,527    34,595       0     46.1     0      93.5      9.5     917.2     33.6       286    pass
+dgf_dcache                  21,567    40,008      19     44.9     0     420.4      8.6    1188.0     19.7       274    pass
+dgf_mmu                     24,216    36,380      12     46.0     0     144.4      9.9     978.7     19.4       304    pass
+dgf_l2                      13,476    39,570      17     41.9     0       2.0     10.4     960.7     32.8       437    pass
+dgf_rob                     32,498    61,530      12     55.3     0     326.6      7.7    1046.8     31.5       481    pass
+dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
+dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
+dgf_lsu_sq                  41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+
+dgf_fetch stops in the final report, because detailed routing leaves about
+2,100 violations at fixed shapes beside its 20 macros (pins, straps and
+obstructions) and extraction refuses the shorts among them. dgf_rename meets
+hold between registers at BC (9.0 ps) but misses it by 124.4 ps on port paths,
+where output hold at BC carries the slow corner's port latency and the hold
+buffers would take setup slack that the outputs lack at WC.
+
+The parts dgf_issue_ports, dgf_issue_regfile_fp, dgf_lsu_lq,
+dgf_lsu_storeset, dgf_lsu_load and dgf_lsu_dtlb are listed in
+``layout/units.mk`` but have not been run.
