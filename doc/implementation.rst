@@ -151,10 +151,13 @@ dgf_mmu                     24,216    36,380      12     46.0     0     144.4   
 dgf_l2                      13,476    39,570      17     41.9     0       2.0     10.4     960.7     32.8       437    pass
 dgf_rob                     32,498    61,530      12     55.3     0     326.6      7.7    1046.8     31.5       481    pass
 dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
+dgf_issue_ports                769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
 dgf_issue_regfile_fp        31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
 dgf_lsu_lq                  30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
 dgf_lsu_sq                  41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
+dgf_lsu_storeset             7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
+dgf_lsu_load                 3,851    13,666       0     98.5     0     240.6     10.0     841.3     10.0        81    pass
 dgf_lsu_dtlb                12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
@@ -165,5 +168,5 @@ hold between registers at BC (9.0 ps) but misses it by 124.4 ps on port paths,
 where output hold at BC carries the slow corner's port latency and the hold
 buffers would take setup slack that the outputs lack at WC.
 
-The parts dgf_issue_ports, dgf_lsu_storeset and dgf_lsu_load are listed in
-``layout/units.mk`` but have not been run.
+dgf_lsu_storeset, with four macros, is routed with 405 violations left by
+the router.
