@@ -175,7 +175,7 @@ with the rule below.
        and an address-specific ``sfence.vma`` also flushes every marked
        entry.
      - ``dv/tests/cases/directed/sfence_split.S``; MMU and TLB unit
-       testbenches. The L2 TLB is not built yet.
+       testbenches.
    * - A divider finishes in the cycle a fixed-latency operation writes
        the shared integer write port, and one result is lost.
      - The dividers reserve their write slot in the same reservation
