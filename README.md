@@ -37,7 +37,7 @@ Dogfish-OoO is a four-wide out-of-order RV64GC application core in hand-written,
 - Dispatch of up to six micro-ops a cycle with late cracking, steering to eight pipes and load balancing between the twin ALU queues.
 - Eight issue queues with oldest-first select, speculative load wakeup with replay, and six shared integer register-file read ports for nine operand slots.
 - Three integer ALUs (one with branches), a three-stage multiplier and a radix-16 SRT divider (two overlapped radix-4 steps a cycle); FP FMA in five cycles, add in three, radix-16 SRT divide and square root.
-- 48-entry load queue and 32-entry store queue with per-byte forwarding, a store-set dependence predictor (1,024-entry set table, last-fetched-store table) under which loads pass older stores of unknown address, ordering-violation detection with refetch from the load, in-order store drain with merging, LR/SC, AMOs, fences, misaligned accesses split across lines and pages at the ROB head, and uncached I/O in program order.
+- 48-entry load queue and 32-entry store queue with per-byte forwarding, a store-set dependence predictor (1,024-entry set table, last-fetched-store table) under which loads pass older stores of unknown address, ordering-violation detection with refetch from the load, in-order store drain with merging, LR/SC, AMOs, fences, misaligned accesses split in the load and store pipes into two halves, each translated, checked and forwarded on its own, across doublewords, lines and pages, and uncached I/O in program order.
 - 32 KiB 8-way write-back D-cache with 10 MSHRs, a page-walk port that holds one PTE read per walker, a forward-progress rule for sets crowded with misses, and a stride-and-stream prefetcher that fills the D-cache (near) and the L2 alone (far); 512 KiB 8-way L2 with 16 MSHRs, one lookup per line miss and a 128-bit AXI4 master.
 - MMU with a 1,024-entry unified L2 TLB and a superpage array, a page-walk cache, two concurrent page walkers shared by both L1 TLBs (the DTLB holds two misses, each with its own fault record, and keeps the answer to the oldest access's miss until that access uses it), 16 PMP entries, hardware A/D update and sfence.vma; 160-entry ROB with the CSR file, precise traps, interrupts and performance counters with 27 events.
 
@@ -53,6 +53,7 @@ The specification is in `doc/`: the ports, AXI4 usage, memory map and ordering r
 | `model/` | Murphi models of the D-cache, L2 and AXI messages, of the LSU pipeline and of store-set ordering |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | constraints and synthesis settings |
+| `layout/` | settings of the unit-by-unit layout (`make pnr`), its unit list and its report reader |
 | `tools/` | everything that names the simulator, synthesis, the router or the equivalence checker; see `tools/README.rst` for versions and which tool runs each step |
 
 ## Building and testing
@@ -70,6 +71,9 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make measure` | the performance figures below |
 | `make synth` | the core and each unit alone at the ASAP7 slow corner (not in CI) |
 | `make model` | the Murphi protocol models (not in CI) |
+| `make pnr` | each unit, or its parts past 40,000 cells, placed and routed at both corners from its synthesized netlist (not in CI); `doc/implementation.rst` |
+| `make equiv` | each unit's synthesized netlist, or with `EQ_ROUTED=1` each routed netlist, proved equal to its RTL (not in CI) |
+| `make gls` | the whole core's synthesized netlist run from unknown values beside the RTL core on one program (not in CI) |
 
 One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `dv/tb/README.rst` lists the testbench options.
 
@@ -77,22 +81,25 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 156 of 158 pass, among them 110 of the 111 programs and two runs with a reset under traffic; the two that fail are known failures, listed below | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 180 of 180 pass, among them all 130 programs and two runs with a reset under traffic; `dv/known_failures.txt` lists none | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.01 (sort 0.65, hash 0.81, fsm 0.90, strsearch 1.03, crc32 1.13, list 1.31, matmul 1.51, sieve 1.53) | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14 | at most 13 in the best case | `make measure` |
 | Straight-line ALU code | 2.97 macro-ops a cycle | 4 | `make measure` |
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
-| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls) | none stated | `make measure` |
-| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.1% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
-| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.02 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.24 read and 0.94 write bytes a cycle on AXI; the L2 alone 14.37 read bytes a cycle on AXI, and 15.11 with write-backs mixed in (8.29 read, 6.82 write) | close to 16 bytes a cycle at the AXI port | `make measure`, `make test` (l2_bandwidth) |
-| Core cells after synthesis, SRAM macros excluded | 511,679 (152 macros) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -1,033.4 ps with ideal wires; the synthesis tool's layout estimate misses by 526 ps | 0 or more at 2.5 ns | `make synth` |
+| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
+| L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
+| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.02 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.03 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.37 read bytes a cycle on AXI, and 15.11 with write-backs mixed in (8.29 read, 6.82 write) | close to 16 bytes a cycle at the AXI port | `make measure`, `make test` (l2_bandwidth) |
+| Core cells after synthesis, SRAM macros excluded | 495,649 (152 macros) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -692.7 ps with ideal wires; the synthesis tool's layout estimate meets the clock with 77 ps to spare | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 91.0%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
+| Line and branch coverage of the RTL, and cover points | lines 98.4%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.5%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
+| Layout, unit by unit, 2.5 ns at WC and BC | 17 of 20 units and parts routed with no DRC violation and no negative setup or hold slack; dgf_fetch (router DRC), dgf_lsu_storeset (router DRC) and dgf_rename (hold at BC) fail, listed below | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units; the routed netlists of 10 units; dgf_intex's routed netlist without an answer; the routed parts of dgf_issue and dgf_lsu not run | every routed netlist | `make equiv` |
+| Gate-level test of the synthesized core from unknown values | passes on ecall (3,549 cycles) and div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
-`make pnr`, the equivalence check of routed netlists and the gate-level test are release steps that have not been written or run yet.
+The layout, equivalence and gate-level figures were taken on the units' RTL as it stood before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, so they do not yet cover those changes. `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's result.
 
 ### Area and timing by unit
 
@@ -100,34 +107,34 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
-| dgf_fetch | 34,889 | 20 | 30,000 | -39.1 |
+| dgf_fetch | 23,083 | 20 | 30,000 | 7.9 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
-| dgf_decode | 21,509 | 0 | 22,000 | -15.8 |
-| dgf_rename | 27,616 | 11 | 28,000 | 198.3 |
+| dgf_decode | 20,257 | 0 | 22,000 | 24.1 |
+| dgf_rename | 27,654 | 11 | 28,000 | 187.4 |
 | dgf_dispatch | 11,667 | 0 | 10,000 | -7.8 |
-| dgf_issue (queues and register files) | 165,664 | 0 | 140,000 | 64.9 |
-| dgf_intex | 36,701 | 0 | 40,000 | -123.8 |
-| dgf_fpu | 28,654 | 0 | 45,000 | -226.5 |
-| dgf_lsu | 101,214 | 4 | 45,000 | -303.9 |
+| dgf_issue (queues and register files) | 162,338 | 0 | 140,000 | 48.7 |
+| dgf_intex | 36,170 | 0 | 40,000 | -217.6 |
+| dgf_fpu | 28,368 | 0 | 45,000 | -144.0 |
+| dgf_lsu | 104,633 | 4 | 45,000 | -282.3 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,493 | 12 | 25,000 | 88.8 |
 | dgf_l2 | 14,728 | 68 | 15,000 | 148.2 |
-| dgf_rob | 32,226 | 12 | 40,000 | -71.7 |
+| dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
 The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_decode.u_align.buffer` | -1033.4 | 742 |
-| `u_decode.u_align.buffer_present` | -925.0 | 2 |
-| `u_decode.d2_valid` | -903.7 | 1 |
-| `u_decode.d2_release_valid` | -885.1 | 1 |
-| `u_decode.d2_slots` | -877.2 | 52 |
-| `u_decode.d2_release_has_branch` | -840.3 | 1 |
-| `u_decode.d2_release_ftq` | -833.5 | 4 |
-| `u_decode.predict.redirect_link` | -786.1 | 47 |
-| `u_decode.predict.redirect_pc` | -773.7 | 48 |
-| `u_fpu.u_fp1.u_div.sum_q` | -702.2 | 62 |
+| `u_fetch.u_arrays.g_tagged.u_tagged.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -692.7 | 56 |
+| `u_fetch.u_arrays.u_indirect.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -634.9 | 7 |
+| `u_fetch.u_arrays.g_tagged.u_tagged.g_macro.last_read_row` | -629.4 | 3 |
+| `u_fetch.p1_lookup` | -625.8 | 32 |
+| `u_fetch.hist_q` | -475.7 | 32 |
+| `u_fetch.u_ras.g_entry.value` | -444.5 | 752 |
+| `u_fetch.u_ras.pointer` | -374.3 | 3 |
+| `u_mmu.g_walker.u_walker.entry` | -303.8 | 33 |
+| `u_fetch.u_ras.g_entry.u_gate.gate_cell` | -300.1 | 16 |
+| `u_fetch.p2_btb_target` | -293.0 | 17 |
 
 ## Known issues
 
@@ -137,13 +144,18 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The breakdown of lost cycles in `make measure` leaves 40% to 70% of each kernel's cycles unaccounted, because no event counts cycles in which decode and dispatch move fewer than four macro-ops without stalling.
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
-- Misaligned loads and stores that cross a doubleword still run at the ROB head in two passes; the split in the load and store pipes is not built. Two tests of it fail and are listed in `dv/known_failures.txt`: lsu_split_pipe (split accesses must complete and forward before an older store's late data commits) and core_lsu_split_rate (four split loads behind two divides take 983 cycles in 16 rounds against 792 for aligned ones, above the limit of 9/8). The store drain merges at most two stores into one write.
-- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.24 read and 0.94 write bytes a cycle on AXI, since every store miss fetches its line first.
-- The core is over the cell limit: 511,679 cells and 152 macros (`make synth`, whole core) against 500,000. Units alone over their shares of the plan are in the area table above: dgf_issue (the queues and stages take about 56,000 cells against 40,000, mostly wake compares, entries written twice a cycle and operand selection), dgf_lsu (flop-based queues, the store-set tables and the DTLB), dgf_fetch (the FTQ and branch-record flop tables), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
-- Setup timing at the slow corner misses the 2.5 ns clock (`make synth`): the whole core by 1,033.4 ps with ideal wires and by 526 ps by the synthesis tool's layout estimate. The worst path groups are in the timing table above; the decode groups, which end in the fetch buffer, D2 and the redirect registers, miss in the core far more than in dgf_decode alone (-15.8 ps), and the first FPU group is the square-root step of the FP divider. Units alone that miss are in the area table. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
+- The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
+- The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
+- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr`, the equivalence check of the routed netlists and the gate-level test of the synthesized netlist are not written or run.
+- `make pnr` fails on three of its twenty units and parts: dgf_fetch ends detailed routing with about 2,100 DRC violations at fixed shapes beside its 20 macros, which needs floorplan room around the macros; dgf_lsu_storeset is routed with 405 DRC violations; dgf_rename misses hold at BC by 124.4 ps on port paths. The ports' virtual clock takes one latency, from the slow corner, so output hold at BC is pessimistic by 160 to 290 ps and is met by hold buffers, which roughly double the cells of several units (dgf_l2 13,476 to 39,570, dgf_rename 28,418 to 64,362). Of dgf_issue, seven issue queues, the operand selection and the stage logic are not laid out, nor the dgf_lsu top.
+- `make equiv` gave no answer for dgf_intex's routed netlist within 1,380 s, and the routed parts of dgf_issue and dgf_lsu were not proved. The whole core is proved unit by unit, not as one block.
+- `make pnr`, `make equiv` and `make gls` were last run on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes; they have not been run on this tree.
+- `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for, programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
