@@ -463,11 +463,18 @@ register at the ROB, because pcs in flight carry only 48 bits and a flag.
 
 A misaligned load or store in main memory is split into two accesses, each
 translated and checked. If either half faults, the whole access faults
-before any byte is written. The first half is checked first. ``xtval`` holds
-the original address when the first half faults, and the address of the
-first byte of the second page when only the second half faults. A
-misaligned LR takes a load address-misaligned exception and a misaligned
-SC or AMO a store/AMO address-misaligned exception.
+before any byte is read or written and before any D bit is set. The first
+half is checked first. ``xtval`` holds the original address when the first
+half faults, and the address of the first byte of the second page when
+only the second half faults. That address is the 64-bit sum, and it is
+range-checked by the rules above: under Sv48 an ``sd`` at
+``0x0000_7FFF_FFFF_FFFC`` takes a store page fault with ``xtval`` =
+``0x0000_8000_0000_0000``, and in bare mode an access whose second page
+starts at 2\ :sup:`40` takes an access fault with ``xtval`` =
+``0x0000_0100_0000_0000``. An access that wraps from the top of the
+address space into page 0 is legal. A misaligned LR takes a load
+address-misaligned exception and a misaligned SC or AMO a store/AMO
+address-misaligned exception.
 
 Retire monitor
 --------------

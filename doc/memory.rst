@@ -168,6 +168,48 @@ An access inside one doubleword is not split. A misaligned access to an I/O
 region takes an access fault, and so does a split access with either half
 in an I/O region.
 
+Address of the upper half
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The address of the HI half is the access address rounded down to its
+doubleword plus 8, and the first byte of the upper page is the access
+address rounded down to its page plus 4,096. Both sums are 64 bits wide.
+When the access crosses a page, the first byte of the upper page is
+checked against the range of the translation mode in the same way as the
+access address:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Mode
+     - Upper page out of range when
+     - Fault
+   * - Sv39
+     - bits 63:38 are not all equal
+     - page fault of the access type
+   * - Sv48
+     - bits 63:47 are not all equal
+     - page fault of the access type
+   * - Bare or M-mode
+     - the address is 2\ :sup:`40` or more
+     - access fault of the access type
+
+The access address itself is checked first, so this check applies only to
+an access whose lower half is in range. The only in-range access whose
+upper page is out of range is one that crosses the top of the lower
+canonical half (or, without translation, the top of the physical range).
+For example, under Sv48 an ``sd`` at ``0x0000_7FFF_FFFF_FFFC`` takes a store
+page fault with ``xtval`` = ``0x0000_8000_0000_0000``, and under Sv39 an
+``ld`` at ``0x0000_003F_FFFF_FFFC`` takes a load page fault with ``xtval`` =
+``0x0000_0040_0000_0000``. The upper page is not looked up, and no byte of
+either half is read or written.
+
+An access that runs from the top of the address space into page 0 (for
+example an ``lw`` at ``0xFFFF_FFFF_FFFF_FFFE`` under Sv39 or Sv48) does not
+fault on that account. Its upper half reads bytes 0 and 1 of virtual page
+0, which is translated and checked as any other upper page.
+
 A half that has finished keeps its result until the access completes or is
 killed. A split load keeps the doubleword of its first half in a split
 buffer, and a store that crosses a page keeps the translation or fault of
@@ -273,32 +315,74 @@ A split store that crosses a page makes its address passes in this order:
      - The issued pass computes the address, keeps the store-set order and
        waits with ``STA_SPLIT`` without a DTLB lookup.
    * - HI
-     - A retry translates the upper page. Its page number and any fault or
-       I/O flag are written into an upper-page register in SA2, and the
-       entry waits with ``STA_SPLIT`` again. Nothing becomes visible to
-       loads.
+     - A retry translates the upper page. Its page number, any fault or
+       I/O flag, and whether its D bit is clear are written into an
+       upper-page register in SA2, and the entry waits with ``STA_SPLIT``
+       again. Nothing becomes visible to loads, and no D bit is set.
    * - LO
      - A retry translates the lower page and decides the fault of the
-       whole store. Without a fault it writes the lower physical address,
-       the address becomes known, and from then on the store-queue search,
-       forwarding, wakes and the load-queue search all see both halves.
+       whole store. Without a fault, and with the D bits of both pages
+       set, it writes the lower physical address, the address becomes
+       known, and from then on the store-queue search, forwarding, wakes
+       and the load-queue search all see both halves. A store that needs
+       either D bit waits with ``STA_DIRTY`` instead.
 
 The HI pass takes a register in SA2 when both registers are free, or when
 one is free and its store is the oldest store whose address is unknown
 (the frontier). Otherwise it keeps nothing and repeats the HI pass. The
 retry select offers the HI pass of an entry only while a register is free
 for it, the LO pass at once, and a pass after a DTLB miss once no walk is
-pending. A half whose page needs its D bit set waits with ``STA_DIRTY``
-until the store is at the ROB head, and its retry then asks the DTLB for
-the D bit. A register is freed when the HI write of its store lands and
+pending. A register is freed when the HI write of its store lands and
 when its store is killed or flushed.
 
 The faults of a split store are checked in this order, and the first one
-found is taken: the range of the full address, a page or access fault of
-the LO half, an I/O LO half, a fault of the HI half, an I/O HI half.
-``xtval`` holds the access address for the LO half and the first byte of
-the upper page for the HI half. A faulting store never makes its address
-known, so no byte of it is forwarded or drained.
+found is taken: the range of the access address, the range of the upper
+page, a page or access fault of the LO half, an I/O LO half, a fault of
+the HI half, an I/O HI half. ``xtval`` holds the access address for the
+first two and for the LO half, and the first byte of the upper page (64
+bits, as computed) for the range of the upper page and for the HI half. A
+faulting store never makes its address known, so no byte of it is
+forwarded or drained, and it sets no D bit.
+
+D bits of a store across a page
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both pages are checked, and both leaf PTEs read, before the D bit of
+either page is written. A store whose LO pass finds either D bit clear
+waits with ``STA_DIRTY`` until it is at the ROB head and every older store
+has drained, so that the page tables in the D-cache are final. Its retries
+then run these steps in order, each through the DTLB and a page walk that
+reads the leaf PTE from memory:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Step
+     - Action
+     - Taken when
+   * - 1
+     - Read and check the upper page's leaf PTE again, setting no D bit.
+       The answer rewrites the upper-page register.
+     - the lower page's D bit is clear
+   * - 2
+     - The LO pass checks the lower page and the upper-page register, and
+       then sets the lower page's D bit by an atomic update of its PTE.
+     - the lower page's D bit is clear
+   * - 3
+     - Set the upper page's D bit by an atomic update of its PTE.
+     - the upper page's D bit is clear
+   * - 4
+     - The LO pass writes the lower physical address.
+     - always
+
+A fault found in any step faults the store, with ``xtval`` as above, and
+no later step runs. A fault found in step 1, such as a PTE that lost W in
+memory without ``sfence.vma``, therefore leaves both D bits clear. Between
+step 1 and step 3 nothing of this hart writes memory, and page walks only
+set A and D bits, so step 3 cannot find a permission that step 1 did not.
+When only the upper page's D bit is clear, step 3 reads and checks that
+PTE in its own atomic update, and the lower page is not written.
 
 A split store drains as two writes, LO first, and is never merged with its
 neighbours. Its LO bytes stay matched by the store-queue search until the
