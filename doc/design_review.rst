@@ -136,6 +136,28 @@ Findings
        gates that block's array reads.
      - Array-enable check in the front-end test, synthesis timing of the
        fetch unit
+   * - DR-16
+     - Under Sv48, ``sd`` to ``0x0000_7FFF_FFFF_FFFC``. The upper half's
+       address formed in 48 bits reads as ``0xFFFF_8000_0000_0000``,
+       which is canonical, so four bytes land in a kernel page.
+     - high
+     - The upper page's address is formed in 64 bits and range-checked.
+       Out of range, it is a fault of the upper half. The wrap from the
+       top of the address space to page 0 is legal.
+     - ``dv/tests/cases/directed/lsu_split_range.S``, loads and stores
+       across the top of the lower half under Sv39 and Sv48, and across
+       the top of the address space
+   * - DR-21
+     - A crossing ``sd`` with both TLB entries writable and D clear,
+       where the upper page's PTE lost W in memory without
+       ``sfence.vma``. The D update succeeds on the lower page and fails
+       on the upper one, and the store faults with the lower D bit set.
+     - medium
+     - Both pages are checked before either D bit is written, with the
+       store queue drained. The upper PTE is read again before the lower
+       D bit is set.
+     - ``tb_lsu`` (``lsu_misaligned``), crossing stores with both pages
+       clean, or with either page faulting, which must set no D bit
 
 Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
 the AXI interconnect, a back-end redirect starts P0 and F1 together, the

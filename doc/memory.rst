@@ -195,8 +195,10 @@ access address:
      - the address is 2\ :sup:`40` or more
      - access fault of the access type
 
-The access address itself is checked first, so this check applies only to
-an access whose lower half is in range. The only in-range access whose
+The access address is checked first, and the upper page only after the
+lower half has been translated and checked without a fault, so a fault of
+the lower half is always taken first and this check applies only to an
+access whose lower half is in range. The only in-range access whose
 upper page is out of range is one that crosses the top of the lower
 canonical half (or, without translation, the top of the physical range).
 For example, under Sv48 an ``sd`` at ``0x0000_7FFF_FFFF_FFFC`` takes a store
@@ -336,11 +338,11 @@ pending. A register is freed when the HI write of its store lands and
 when its store is killed or flushed.
 
 The faults of a split store are checked in this order, and the first one
-found is taken: the range of the access address, the range of the upper
-page, a page or access fault of the LO half, an I/O LO half, a fault of
+found is taken: the range of the access address, a page or access fault
+of the LO half, an I/O LO half, the range of the upper page, a fault of
 the HI half, an I/O HI half. ``xtval`` holds the access address for the
-first two and for the LO half, and the first byte of the upper page (64
-bits, as computed) for the range of the upper page and for the HI half. A
+first three, and the first byte of the upper page (64 bits, as computed)
+for the last three. A
 faulting store never makes its address known, so no byte of it is
 forwarded or drained, and it sets no D bit.
 
@@ -601,6 +603,10 @@ from the I-cache replay queue.
    * - ``lookup_dirty``
      - in
      - A store at the ROB head that may set D.
+   * - ``lookup_reread``
+     - in
+     - Treat a usable entry of a translated page as a miss, so that the
+       page is walked again (step 1 of a store across a page).
    * - ``lookup_oldest``
      - in
      - The access is at the ROB head (DTLB only, 0 in the ITLB).
@@ -641,6 +647,10 @@ from the I-cache replay queue.
    * - ``req_dirty``
      - to MMU
      - A store at the ROB head that needs the D bit set.
+   * - ``req_reread``
+     - to MMU
+     - Walk the page even when the L2 TLB holds it. The walk sets A if it
+       is clear and never sets D.
    * - ``resp_valid``, ``resp_id``, ``resp_vpn``, ``resp_access``
      - from MMU
      - One-cycle answer to the request with that ID.
@@ -692,7 +702,9 @@ A hit checks the page permissions against the request as a walk would, so
 the answer is the same as from a walk of the same page tables. A store
 with ``req_dirty`` set that hits an entry with D clear is not answered
 from the entry but walks, so that the walk sets D. With ``menvcfg.ADUE``
-clear the same store takes a page fault. A PMP denial is never reported
+clear the same store takes a page fault. A request with ``req_reread``
+set is never answered from the L2 TLB, and its walk refills the way in
+which the page was found. A PMP denial is never reported
 by dgf_mmu. The entry is filled with its PMP bits, and the L1 TLB reports
 the access fault.
 

@@ -65,6 +65,7 @@ TESTS_CORE_ONLY += lsu_split_perm_s_sv39
 TESTS_CORE_ONLY += lsu_split_perm_s_sv48
 TESTS_CORE_ONLY += lsu_split_perm_u_sv39
 TESTS_CORE_ONLY += lsu_split_perm_u_sv48
+TESTS_CORE_ONLY += lsu_split_range
 TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)

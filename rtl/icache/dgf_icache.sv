@@ -248,6 +248,7 @@ module dgf_icache
       .lookup_vpn   (lookup_vpn),
       .lookup_access(ACCESS_FETCH),
       .lookup_dirty (1'b0),
+      .lookup_reread(1'b0),
       .lookup_oldest(1'b0),
       .hit          (tlb_hit),
       .ppn          (tlb_ppn),

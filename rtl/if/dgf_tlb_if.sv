@@ -12,6 +12,8 @@ interface dgf_tlb_if;
   access_e                req_access;
   // a store at the rob head whose page has d clear: set d, then refill
   logic                   req_dirty;
+  // walk and read the leaf pte even where the l2 tlb holds the page
+  logic                   req_reread;
   // effective privilege of the access, which picks the regime and the pmp rules
   priv_e                  req_priv;
 
@@ -34,6 +36,7 @@ interface dgf_tlb_if;
       output req_vpn,
       output req_access,
       output req_dirty,
+      output req_reread,
       output req_priv,
       input resp_valid,
       input resp_id,
@@ -53,6 +56,7 @@ interface dgf_tlb_if;
       input req_vpn,
       input req_access,
       input req_dirty,
+      input req_reread,
       input req_priv,
       output resp_valid,
       output resp_id,

@@ -103,6 +103,7 @@ module dgf_lsu
   logic [1:0][VPN_W-1:0] tlb_vpn;
   access_e [1:0] tlb_access;
   logic [1:0] tlb_dirty;
+  logic [1:0] tlb_reread;
   logic [1:0] tlb_oldest;
   logic [1:0] tlb_hit;
   logic [1:0][PPN_W-1:0] tlb_ppn;
@@ -135,6 +136,7 @@ module dgf_lsu
       .lookup_vpn   (tlb_vpn),
       .lookup_access(tlb_access),
       .lookup_dirty (tlb_dirty),
+      .lookup_reread(tlb_reread),
       .lookup_oldest(tlb_oldest),
       .hit          (tlb_hit),
       .ppn          (tlb_ppn),
@@ -203,6 +205,7 @@ module dgf_lsu
   logic upper_fault;
   logic upper_page_fault;
   logic upper_io;
+  logic upper_clean;
   logic [LQ_DEPTH-1:0] split_allowed;
   logic split_room;
   logic split_free;
@@ -302,6 +305,7 @@ module dgf_lsu
     logic               valid;
     store_pass_e        pass;
     logic               ask_dirty;
+    logic               ask_reread;
     sq_id_t             sq;
     logic [VADDR_W-1:0] vaddr;
     logic               bad;
@@ -463,6 +467,7 @@ module dgf_lsu
       .upper_fault      (upper_fault),
       .upper_page_fault (upper_page_fault),
       .upper_io         (upper_io),
+      .upper_clean      (upper_clean),
       .search_dw        (search_dw),
       .search_lanes     (search_lanes),
       .search_sq        (search_sq),
@@ -658,6 +663,13 @@ module dgf_lsu
 
   assign retry_take = !exec_sta.valid && retry.valid && !flush.valid;
 
+  // a stored address is in range, so its sign extension is the address as computed
+  xlen_t retry_full;
+  xlen_t retry_upper;
+
+  assign retry_full  = vaddr_sext('{invalid: 1'b0, addr: retry.vaddr});
+  assign retry_upper = next_page(retry_full[XLEN-1:PAGE_OFFSET_W]);
+
   always_comb begin
     sa0 = '0;
     if (exec_sta.valid) begin
@@ -679,13 +691,12 @@ module dgf_lsu
       sa0.valid = 1'b1;
       sa0.pass = retry.pass;
       sa0.ask_dirty = retry.ask_dirty;
+      sa0.ask_reread = retry.ask_reread;
       sa0.sq.idx = retry.sq;
       sa0.sq.wrap = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
       // the upper half of a store across a page starts at the next page
-      sa0.vaddr = (retry.pass == SPASS_SPLIT_HI) ? {
-        retry.vaddr[VADDR_W-1:PAGE_OFFSET_W] + VPN_W'(1), PAGE_OFFSET_W'(0)
-      } : retry.vaddr;
-      sa0.tval = vaddr_sext('{invalid: 1'b0, addr: sa0.vaddr});
+      sa0.tval = (retry.pass == SPASS_SPLIT_HI) ? retry_upper : retry_full;
+      sa0.vaddr = sa0.tval[VADDR_W-1:0];
       sa0.size = retry.size;
       sa0.atomic = retry.atomic;
       sa0.amo = retry.amo;
@@ -720,6 +731,7 @@ module dgf_lsu
   xlen_t sa1_tval;
 
   logic sa1_bad;
+  logic sa1_upper_bad;
   logic sa1_order_wait;
 
   // an older store of the same set still without its address holds this one back
@@ -732,21 +744,26 @@ module dgf_lsu
   assign sa1_bad = sa1.bad || ((sa1.pass == SPASS_NORMAL) && out_of_range(
       sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
   ));
+  assign sa1_upper_bad = (sa1.pass == SPASS_SPLIT_HI) && out_of_range(
+      sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
+  );
   assign sa1_live = sa1.valid && !store_dies(sa1.sq, kill_valid, branch.sq, flush.valid);
   assign sa1_misaligned = misaligned(sa1.vaddr[2:0], sa1.size);
   assign sa1_page_cross = crosses_page(sa1.vaddr[PAGE_OFFSET_W-1:0], sa1.size);
   assign sa1_first = (sa1.pass == SPASS_NORMAL) || (sa1.pass == SPASS_RETRY);
   assign sa1_upper = (sa1.pass == SPASS_SPLIT_HI);
   assign sa1_lower = (sa1.pass == SPASS_SPLIT_LO);
-  assign sa1_upper_tval = vaddr_sext(
-      '{invalid: 1'b0, addr: {sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W] + VPN_W'(1), PAGE_OFFSET_W'(0)}}
+  assign sa1_upper_tval = next_page(
+      {{(XLEN - VADDR_W) {sa1.vaddr[VADDR_W-1]}}, sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W]}
   );
   assign sa1_paddr = {tlb_ppn[1], sa1.vaddr[PAGE_OFFSET_W-1:0]};
 
   // the first pass of a store across a page leaves both lookups to the split passes
-  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_order_wait && !(sa1_page_cross && sa1_first);
+  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_upper_bad && !sa1_order_wait &&
+      !(sa1_page_cross && sa1_first);
   assign tlb_vpn[1] = sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W];
   assign tlb_dirty = {sa1.ask_dirty, 1'b0};
+  assign tlb_reread = {sa1.ask_reread, 1'b0};
   assign tlb_oldest[1] = commit.head_valid && (commit.head == sa1.rob);
 
   always_comb begin
@@ -770,6 +787,11 @@ module dgf_lsu
       sa1_fault = 1'b1;
       sa1_cause = sa1.bad ? sa1.cause :
           translating(ls_priv, satp_mode) ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
+    end else if (sa1_upper_bad) begin
+      // an upper page out of range is kept as its fault, which the lower half's faults precede
+      sa1_result.wait_kind     = STA_SPLIT;
+      sa1_result.hi_fault      = 1'b1;
+      sa1_result.hi_page_fault = translating(ls_priv, satp_mode);
     end else if (sa1_order_wait) begin
       sa1_result.wait_kind = STA_ORDER;
     end else if (sa1_page_cross && sa1_first) begin
@@ -783,11 +805,12 @@ module dgf_lsu
       sa1_result.hi_page_fault = tlb_page_fault[1];
     end else if (tlb_page_fault[1] || tlb_access_fault[1]) begin
       sa1_fault = 1'b1;
-    end else if (tlb_dirty_needed[1]) begin
-      sa1_result.wait_kind = STA_DIRTY;
     end else if (sa1_upper) begin
       sa1_result.wait_kind = STA_SPLIT;
       sa1_result.addr      = VADDR_W'(sa1_paddr);
+      sa1_result.hi_clean  = tlb_dirty_needed[1];
+    end else if (tlb_dirty_needed[1] && !sa1_lower) begin
+      sa1_result.wait_kind = STA_DIRTY;
     end else if (tlb_io[1] && (sa1.atomic || sa1_misaligned)) begin
       sa1_fault = 1'b1;
       sa1_cause = EXC_STORE_ACCESS;
@@ -799,6 +822,10 @@ module dgf_lsu
       sa1_fault = 1'b1;
       sa1_cause = EXC_STORE_ACCESS;
       sa1_tval  = sa1_upper_tval;
+    end else if (sa1_lower && (tlb_dirty_needed[1] || upper_clean)) begin
+      // both pages have passed, so their D bits may now be set
+      sa1_result.wait_kind = STA_DIRTY;
+      sa1_result.lo_clean  = tlb_dirty_needed[1];
     end else begin
       sa1_result.done = 1'b1;
       sa1_result.addr = VADDR_W'(sa1_paddr);

@@ -228,9 +228,15 @@ module dgf_lsu_load
 
   // AG
   stage_t ag;
-  xlen_t  base;
-  xlen_t  ag_offset;
-  xlen_t  sum;
+  xlen_t  pending_upper;
+
+  assign pending_upper = next_page(
+      {{(XLEN - VADDR_W) {pending.vaddr[VADDR_W-1]}}, pending.vaddr[VADDR_W-1:PAGE_OFFSET_W]}
+  );
+
+  xlen_t base;
+  xlen_t ag_offset;
+  xlen_t sum;
 
   // an lr carries aq and rl in imm, so its offset is zero
   assign base = exec_ld.src1_bypass ? bypass_data : exec_ld.src1;
@@ -274,6 +280,14 @@ module dgf_lsu_load
         ag.access = pending.vaddr;
       end
       ag.lanes = access_lanes(pending.vaddr[2:0], pending.size, pending.pass == PASS_SPLIT_HI);
+      // the upper page of a load across a page is range-checked in full width
+      if ((pending.pass == PASS_SPLIT_HI) && crosses_page(
+              pending.vaddr[PAGE_OFFSET_W-1:0], pending.size
+          )) begin
+        ag.tval  = pending_upper;
+        ag.bad   = out_of_range(pending_upper[XLEN-1:SV39_TOP], ls_priv, satp_mode);
+        ag.cause = translating(ls_priv, satp_mode) ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
+      end
     end
   end
 
@@ -383,7 +397,7 @@ module dgf_lsu_load
     end else if (translated(dc1.pass) && !dc1_bad) begin
       dc1_cause = tlb_page_fault ? EXC_LOAD_PAGE : EXC_LOAD_ACCESS;
       if ((dc1.pass == PASS_SPLIT_HI) && (dc1.access[PAGE_OFFSET_W-1:3] == '0)) begin
-        dc1_tval = vaddr_sext('{invalid: 1'b0, addr: dc1.access});
+        dc1_tval = dc1.tval;
       end else begin
         dc1_tval = vaddr_sext('{invalid: 1'b0, addr: dc1.vaddr});
       end

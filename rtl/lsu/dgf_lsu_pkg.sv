@@ -139,6 +139,9 @@ package dgf_lsu_pkg;
     logic                report;
     logic                hi_fault;
     logic                hi_page_fault;
+    // d bit clear on the upper page (hi pass) or the lower one (lo pass)
+    logic                hi_clean;
+    logic                lo_clean;
   } sq_sta_t;
 
   // a store pass taken again from the store queue
@@ -147,6 +150,7 @@ package dgf_lsu_pkg;
     logic [SQ_IDX_W-1:0] sq;
     store_pass_e         pass;
     logic                ask_dirty;
+    logic                ask_reread;
     logic [VADDR_W-1:0]  vaddr;
     mem_size_e           size;
     logic                atomic;
@@ -217,6 +221,11 @@ package dgf_lsu_pkg;
     if (!translating(priv, satp_mode)) return |upper[XLEN-1:PADDR_W];
     if (satp_mode == SATP_SV39) return !((&upper) || !(|upper));
     return !((&upper[XLEN-1:VADDR_W-1]) || !(|upper[XLEN-1:VADDR_W-1]));
+  endfunction
+
+  // first byte of the next page, in full width
+  function automatic xlen_t next_page(logic [XLEN-1:PAGE_OFFSET_W] page);
+    return {page + (XLEN - PAGE_OFFSET_W)'(1), PAGE_OFFSET_W'(0)};
   endfunction
 
   // an access that runs past the end of its doubleword takes two passes

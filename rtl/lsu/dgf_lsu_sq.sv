@@ -49,6 +49,7 @@ module dgf_lsu_sq
     output logic                upper_fault,
     output logic                upper_page_fault,
     output logic                upper_io,
+    output logic                upper_clean,
 
     // load search in DC1
     input  logic   [    DW_W-1:0]      search_dw,
@@ -119,6 +120,9 @@ module dgf_lsu_sq
   logic      [    SQ_DEPTH-1:0] is_split;
   logic      [    SQ_DEPTH-1:0] half_landed;
   logic      [    SQ_DEPTH-1:0] page_held;
+  logic      [    SQ_DEPTH-1:0] hi_next;
+  logic      [    SQ_DEPTH-1:0] low_clean;
+  logic      [    SQ_DEPTH-1:0] hi_checked;
   logic      [    SQ_DEPTH-1:0] landed;
   logic      [    SQ_DEPTH-1:0] merged_next;
   logic      [    SQ_DEPTH-1:0] performed;
@@ -146,6 +150,7 @@ module dgf_lsu_sq
   logic      [ UPPER_PAGES-1:0] upper_faulted;
   logic      [ UPPER_PAGES-1:0] upper_page_faulted;
   logic      [ UPPER_PAGES-1:0] upper_is_io;
+  logic      [ UPPER_PAGES-1:0] upper_is_clean;
 
   sq_id_t                       head_id;
   sq_id_t                       commit_id;
@@ -444,9 +449,14 @@ module dgf_lsu_sq
   endfunction
 
   logic upper_kept;
+  logic upper_update;
+  logic [UPPER_PAGE_W-1:0] upper_write_index;
 
+  // a store that holds a register rewrites it when its upper page is read again
   assign upper_kept = sta.valid && (sta.pass == SPASS_SPLIT_HI) && (sta.wait_kind == STA_SPLIT);
-  assign upper_take = upper_kept && upper_room(sta.sq);
+  assign upper_take = upper_kept && !page_held[sta.sq] && upper_room(sta.sq);
+  assign upper_update = upper_kept && page_held[sta.sq];
+  assign upper_write_index = upper_update ? page_slot[sta.sq] : upper_index;
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < UPPER_PAGES; r++) begin
@@ -457,12 +467,13 @@ module dgf_lsu_sq
       end else if (upper_take && (upper_index == UPPER_PAGE_W'(r))) begin
         upper_valid[r] <= 1'b1;
       end
-      if (upper_take && (upper_index == UPPER_PAGE_W'(r))) begin
+      if ((upper_take || upper_update) && (upper_write_index == UPPER_PAGE_W'(r))) begin
         upper_owner[r]        <= sta.sq;
         upper_ppn[r]          <= sta.addr[PADDR_W-1:PAGE_OFFSET_W];
         upper_faulted[r]      <= sta.hi_fault;
         upper_page_faulted[r] <= sta.hi_page_fault;
         upper_is_io[r]        <= sta.io;
+        upper_is_clean[r]     <= sta.hi_clean;
       end
     end
   end
@@ -489,7 +500,8 @@ module dgf_lsu_sq
       case (sta_wait[e])
         STA_TLB:   retry_ready[e] = !walk_pending;
         STA_ORDER: retry_ready[e] = order_free[e];
-        STA_DIRTY: retry_ready[e] = at_head;
+        // the d update reads the page tables through the d-cache, so older stores drain first
+        STA_DIRTY: retry_ready[e] = at_head && (head_id.idx == sq_idx_t'(e));
         STA_SPLIT: retry_ready[e] = page_held[e] || upper_room(sq_idx_t'(e));
         default:   retry_ready[e] = 1'b0;
       endcase
@@ -504,13 +516,26 @@ module dgf_lsu_sq
 
   assign meta_index = (|retry_pick) ? retry_index : head_id.idx;
 
+  // D bits of a store across a page: the upper pte is read again when the lower page needs
+  // its D bit, then the lower D bit is set, then the upper one
   always_comb begin
-    retry.valid     = |retry_pick;
-    retry.sq        = retry_index;
-    retry.ask_dirty = (sta_wait[retry_index] == STA_DIRTY);
+    logic dirty_step;
+    dirty_step       = (sta_wait[retry_index] == STA_DIRTY);
+    retry.valid      = |retry_pick;
+    retry.sq         = retry_index;
+    retry.ask_dirty  = dirty_step;
+    retry.ask_reread = 1'b0;
     if (sta_wait[retry_index] == STA_ORDER) retry.pass = SPASS_RETRY;
     else if (crosses_page(addr[retry_index][PAGE_OFFSET_W-1:0], size[retry_index])) begin
-      retry.pass = page_held[retry_index] ? SPASS_SPLIT_LO : SPASS_SPLIT_HI;
+      if (dirty_step && low_clean[retry_index] && !hi_checked[retry_index]) begin
+        retry.pass       = SPASS_SPLIT_HI;
+        retry.ask_dirty  = 1'b0;
+        retry.ask_reread = 1'b1;
+      end else if (dirty_step) begin
+        retry.pass = low_clean[retry_index] ? SPASS_SPLIT_LO : SPASS_SPLIT_HI;
+      end else begin
+        retry.pass = hi_next[retry_index] ? SPASS_SPLIT_HI : SPASS_SPLIT_LO;
+      end
     end else if (retry.ask_dirty) retry.pass = SPASS_DIRTY;
     else retry.pass = SPASS_RETRY;
     retry.vaddr      = addr[meta_index];
@@ -566,6 +591,9 @@ module dgf_lsu_sq
         is_split[e]     <= 1'b0;
         half_landed[e]  <= 1'b0;
         page_held[e]    <= 1'b0;
+        hi_next[e]      <= 1'b0;
+        low_clean[e]    <= 1'b0;
+        hi_checked[e]   <= 1'b0;
         landed[e]       <= 1'b0;
         merged_next[e]  <= 1'b0;
         performed[e]    <= 1'b0;
@@ -600,8 +628,12 @@ module dgf_lsu_sq
           end
           if (sta.report) sta_report[e] <= 1'b1;
           if (upper_take) page_held[e] <= 1'b1;
+          if (sta.pass == SPASS_SPLIT_HI) hi_next[e] <= !(upper_take || upper_update);
+          else if (sta.pass == SPASS_SPLIT_LO) low_clean[e] <= sta.lo_clean;
+          else if (sta.wait_kind == STA_SPLIT) hi_next[e] <= 1'b1;
         end else if (retry_take && retry.valid && (retry.sq == sq_idx_t'(e))) begin
           sta_busy[e] <= 1'b1;
+          if (retry.ask_reread) hi_checked[e] <= 1'b1;
         end
         if (report_taken && report_pick[e]) begin
           if (sta_report[e]) sta_report[e] <= 1'b0;
@@ -744,6 +776,7 @@ module dgf_lsu_sq
   assign upper_fault = page_held[upper_query] && upper_faulted[page_slot[upper_query]];
   assign upper_page_fault = upper_page_faulted[page_slot[upper_query]];
   assign upper_io = page_held[upper_query] && upper_is_io[page_slot[upper_query]];
+  assign upper_clean = page_held[upper_query] && upper_is_clean[page_slot[upper_query]];
 
   assign drain_upper_dw = {
     (&addr[drain_id.idx][PAGE_OFFSET_W-1:3]) ? upper_ppn[page_slot[drain_id.idx]] :

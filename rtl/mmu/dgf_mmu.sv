@@ -116,6 +116,7 @@ module dgf_mmu
     logic [VPN_W-1:0] vpn;
     access_e access;
     logic             dirty;
+    logic             reread;
     priv_e            priv;
     logic             identity;
     logic             machine;
@@ -173,12 +174,14 @@ module dgf_mmu
     data_request.vpn       = dtlb.req_vpn;
     data_request.access    = dtlb.req_access;
     data_request.dirty     = dtlb.req_dirty;
+    data_request.reread    = dtlb.req_reread;
     data_request.priv      = dtlb.req_priv;
     data_request.identity  = (dtlb.req_priv == PRIV_M) || !translate;
     data_request.machine   = (dtlb.req_priv == PRIV_M);
     fetch_request.vpn      = itlb.req_vpn;
     fetch_request.access   = itlb.req_access;
     fetch_request.dirty    = itlb.req_dirty;
+    fetch_request.reread   = itlb.req_reread;
     fetch_request.priv     = itlb.req_priv;
     fetch_request.identity = (itlb.req_priv == PRIV_M) || !translate;
     fetch_request.machine  = (itlb.req_priv == PRIV_M);
@@ -338,7 +341,7 @@ module dgf_mmu
   );
   assign dirty_clear = !l2_entry.identity && (probed.access == ACCESS_STORE) && !l2_entry.d;
   assign answer_fault = !page_ok || (dirty_clear && !csr.adue);
-  assign answer_now = l2_hit && (answer_fault || !(dirty_clear && probed.dirty));
+  assign answer_now = l2_hit && !probed.reread && (answer_fault || !(dirty_clear && probed.dirty));
 
   always_comb begin
     same_page = 1'b0;

@@ -23,6 +23,8 @@ module dgf_tlb
     input  logic    [PORTS-1:0][VPN_W-1:0] lookup_vpn,
     input  access_e [PORTS-1:0]            lookup_access,
     input  logic    [PORTS-1:0]            lookup_dirty,
+    // send the page back to the walker even when its entry is usable
+    input  logic    [PORTS-1:0]            lookup_reread,
     // the access is the oldest in the core, so its answer is kept until it has used it
     input  logic    [PORTS-1:0]            lookup_oldest,
     output logic    [PORTS-1:0]            hit,
@@ -143,6 +145,7 @@ module dgf_tlb
   logic [MISSES-1:0][VPN_W-1:0] miss_vpn;
   access_e [MISSES-1:0] miss_access;
   logic [MISSES-1:0] miss_dirty;
+  logic [MISSES-1:0] miss_reread;
   priv_e [MISSES-1:0] miss_priv;
   logic [MISSES-1:0] miss_identity;
   logic [MISSES-1:0] miss_machine;
@@ -210,6 +213,7 @@ module dgf_tlb
   logic [PORTS-1:0][VPN_W-1:0] use_vpn;
   access_e [PORTS-1:0] use_access;
   logic [PORTS-1:0] use_dirty;
+  logic [PORTS-1:0] use_reread;
   logic [PORTS-1:0] use_oldest;
   logic [PORTS-1:0][ENTRIES-1:0] use_first;
   logic [PORTS-1:0][MISSES-1:0] use_fault;
@@ -238,6 +242,7 @@ module dgf_tlb
       use_vpn       <= lookup_vpn;
       use_access    <= lookup_access;
       use_dirty     <= lookup_dirty;
+      use_reread    <= lookup_reread;
       use_oldest    <= lookup_oldest;
       use_first     <= match_first;
       use_fault     <= match_fault;
@@ -253,6 +258,7 @@ module dgf_tlb
     assign use_vpn       = lookup_vpn;
     assign use_access    = lookup_access;
     assign use_dirty     = lookup_dirty;
+    assign use_reread    = lookup_reread;
     assign use_oldest    = lookup_oldest;
     assign use_first     = match_first;
     assign use_fault     = match_fault;
@@ -295,7 +301,7 @@ module dgf_tlb
       // a clear, or d clear for a permitted store that asks for it, sends the page back to the
       // walker
       assign stale = !entry[e].identity &&
-          (!entry[e].a || (dirty_clear && use_dirty[p] && page_ok));
+          (!entry[e].a || (dirty_clear && use_dirty[p] && page_ok) || use_reread[p]);
 
       assign outcome[e].refresh = stale;
       assign outcome[e].page_fault = !stale && !page_ok;
@@ -548,6 +554,7 @@ module dgf_tlb
     logic [VPN_W-1:0] stored_vpn;
     access_e stored_access;
     logic stored_dirty;
+    logic stored_reread;
     priv_e stored_priv;
     logic stored_identity;
     logic stored_machine;
@@ -558,6 +565,7 @@ module dgf_tlb
       stored_vpn <= use_vpn[launch_port];
       stored_access <= use_access[launch_port];
       stored_dirty <= use_dirty[launch_port] && (use_access[launch_port] == ACCESS_STORE);
+      stored_reread <= use_reread[launch_port];
       stored_priv <= use_priv;
       stored_identity <= !use_translate;
       stored_machine <= use_machine;
@@ -568,6 +576,7 @@ module dgf_tlb
     assign miss_vpn[m]           = stored_vpn;
     assign miss_access[m]        = stored_access;
     assign miss_dirty[m]         = stored_dirty;
+    assign miss_reread[m]        = stored_reread;
     assign miss_priv[m]          = stored_priv;
     assign miss_identity[m]      = stored_identity;
     assign miss_machine[m]       = stored_machine;
@@ -580,6 +589,7 @@ module dgf_tlb
   assign mmu.req_vpn    = miss_vpn[request_slot];
   assign mmu.req_access = miss_access[request_slot];
   assign mmu.req_dirty  = miss_dirty[request_slot];
+  assign mmu.req_reread = miss_reread[request_slot];
   assign mmu.req_priv   = miss_priv[request_slot];
 
   // fill

@@ -373,6 +373,10 @@ module tb_lsu;
   bit tlb_id_q;
   bit dirty_pages[logic [VPN_W-1:0]];
   int n_dirty_requests;
+  int n_reread_requests;
+  bit tlb_flush_request;
+  // the op at the head when a D bit was last asked for, which must then not fault
+  int dirty_request_op;
 
   function automatic bit page_dirty(logic [VPN_W-1:0] vpn);
     return dirty_pages.exists(vpn);
@@ -572,7 +576,11 @@ module tb_lsu;
         tlb_access_q = dtlb.req_access;
         tlb_dirty_q = dtlb.req_dirty;
         tlb_id_q = dtlb.req_id;
-        if (dtlb.req_dirty) n_dirty_requests++;
+        if (dtlb.req_dirty) begin
+          n_dirty_requests++;
+          dirty_request_op = head_op;
+        end
+        if (dtlb.req_reread) n_reread_requests++;
       end
     end
   end
@@ -957,10 +965,11 @@ module tb_lsu;
           dtlb.resp_access_fault = 0;
         end
       end
-      if (chance(1) && kill_pct > 0 && !dtlb.resp_valid) begin
+      if ((tlb_flush_request || (chance(1) && kill_pct > 0)) && !dtlb.resp_valid) begin
         // a flush aborts the walk in flight
         dtlb.flush_all = 1;
         tlb_busy = 0;
+        tlb_flush_request = 0;
       end
       tlb_ready_q = chance(70) && !tlb_busy;
       dtlb.req_ready = tlb_ready_q;
@@ -981,6 +990,10 @@ module tb_lsu;
         end
         if (op_exc[head_op]) begin
           n_faults++;
+          if (dirty_request_op == head_op) begin
+            error($sformatf("op %0d at %h set a D bit and then faulted", head_op, op_addr[head_op]
+                  ));
+          end
           if (!op_expect_fault[head_op] &&
               !(fill_error_pct > 0 && op_kind[head_op] == OP_LOAD &&
                 op_cause[head_op] == EXC_LOAD_ACCESS && op_tval[head_op] == op_addr[head_op]))
@@ -1322,6 +1335,7 @@ module tb_lsu;
 
   task automatic run_program(string name, int timeout);
     int start;
+    dirty_request_op = -1;
     head_op = 0;
     disp = 0;
     active = 1;
@@ -1658,6 +1672,49 @@ module tb_lsu;
       run_program($sformatf("store to a split load's lower half, %0d cycles late", late), 400);
     end
 
+    // D bits of a store across a page: with both pages clean it sets both, and with either page
+    // faulting it sets neither
+    translated = 1;
+    csr.ls_priv = PRIV_S;
+    csr.satp_mode = 4'd8;
+    for (int kind = 0; kind < 3; kind++) begin
+      int rereads;
+      logic [VPN_W-1:0] lower;
+      logic [VPN_W-1:0] upper;
+      lower = VPN_W'(40'h00_8000_0000 >> 12);
+      upper = VPN_W'(40'h00_8000_1000 >> 12);
+      fault_vpn = (kind == 1) ? upper : (kind == 2) ? lower : VPN_W'(40'h00_8000_f000 >> 12);
+      for (int offset = 1; offset < 8; offset++) begin
+        dirty_pages.delete();
+        tlb_flush_request = 1;
+        repeat (4) @(posedge clk);
+        rereads = n_reread_requests;
+        set_op(0, OP_STORE, 64'h8000_1000 - 64'(offset), 8, {$urandom, $urandom}, 0, rand_range(
+               4, 12), 4);
+        if (kind != 0) begin
+          op_expect_fault[0] = 1;
+          op_fault_page[0]   = 1;
+        end
+        program_len = 1;
+        run_program($sformatf("store across a page, D bits, kind %0d, offset %0d", kind, offset),
+                    600);
+        if (kind == 0 && !(page_dirty(lower) && page_dirty(upper))) begin
+          error($sformatf("store across a page at offset %0d left a D bit clear", offset));
+        end
+        if (kind == 0 && n_reread_requests == rereads) begin
+          error($sformatf(
+                "store across a page at offset %0d did not read its upper page again", offset));
+        end
+        if (kind != 0 && (page_dirty(lower) || page_dirty(upper))) begin
+          error($sformatf("faulting store across a page at offset %0d set a D bit", offset));
+        end
+      end
+    end
+    fault_vpn = FaultVpn;
+    translated = 0;
+    csr.ls_priv = PRIV_M;
+    csr.satp_mode = 4'd0;
+
     $display(
         "misaligned: split loads %0d, split stores %0d, forwards into split loads %0d, from split stores %0d, violations %0d",
         n_split_loads_checked, n_split_stores_checked, n_forwards_into_split,
@@ -1740,9 +1797,9 @@ module tb_lsu;
         "split random: split loads checked %0d, completed before the head %0d; split stores checked %0d, completed before the head %0d",
         n_split_loads_checked, n_split_loads_early, n_split_stores_checked, n_split_stores_early);
     $display(
-        "split random: loads marked by split stores %0d, split faults in the lower page %0d, upper page %0d, DTLB misses %0d, nacks %0d",
+        "split random: loads marked by split stores %0d, split faults in the lower page %0d, upper page %0d, DTLB misses %0d, nacks %0d, D requests %0d, rereads %0d",
         n_split_store_marks, n_split_faults_lower, n_split_faults_upper, n_dtlb_miss_events,
-        n_nacks);
+        n_nacks, n_dirty_requests, n_reread_requests);
     if (n_split_loads_checked == 0) error("no split load was checked");
     if (n_split_stores_checked == 0) error("no split store was checked");
     if (n_split_loads_early == 0) error("no split load completed before the head");

@@ -1090,6 +1090,8 @@ module tb_mmu #(
     dtlb.req_access = ACCESS_LOAD;
     itlb.req_dirty = 0;
     dtlb.req_dirty = 0;
+    itlb.req_reread = 0;
+    dtlb.req_reread = 0;
     itlb.req_priv = PRIV_M;
     dtlb.req_priv = PRIV_M;
     csr.tlb_flush = 0;

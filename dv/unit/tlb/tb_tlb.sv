@@ -49,6 +49,7 @@ module tb_tlb #(
       .lookup_vpn   (lookup_vpn),
       .lookup_access(lookup_access),
       .lookup_dirty (lookup_dirty),
+      .lookup_reread('0),
       .lookup_oldest(lookup_oldest),
       .hit          (hit),
       .ppn          (ppn),

@@ -42,6 +42,7 @@ module tb_tlb_progress;
       .lookup_vpn   (lookup_vpn),
       .lookup_access(lookup_access),
       .lookup_dirty ('0),
+      .lookup_reread('0),
       .lookup_oldest(lookup_oldest),
       .hit          (hit),
       .ppn          (ppn),
