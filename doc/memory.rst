@@ -534,6 +534,12 @@ older access before it replays. When every entry is waiting for its first
 hit, a fill replaces a pseudo-random one and all entries count as hit
 again. The entry kept for the oldest access (below) is never replaced.
 
+A store whose page has D clear waits in the store queue with
+``STA_DIRTY`` until it is at the ROB head and every older store has
+drained, so that the walk reads page tables that no store in the queue
+will still change. Its retry then looks up with ``lookup_dirty``. A store
+across a page follows the order of its own section.
+
 Forward progress
 ~~~~~~~~~~~~~~~~
 

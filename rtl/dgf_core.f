@@ -88,8 +88,12 @@ rtl/fpu/dgf_fpu_adder.sv
 rtl/lsu/dgf_lsu.sv
 rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv
+rtl/lsu/dgf_lsu_head.sv
+rtl/lsu/dgf_lsu_sta.sv
 rtl/lsu/dgf_lsu_lq.sv
 rtl/lsu/dgf_lsu_sq.sv
+rtl/lsu/dgf_lsu_forward.sv
+rtl/lsu/dgf_lsu_drain.sv
 rtl/dcache/dgf_dcache.sv
 rtl/dcache/dgf_dcache_amo.sv
 rtl/dcache/dgf_dcache_drain.sv

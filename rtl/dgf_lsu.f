@@ -21,6 +21,10 @@ rtl/mmu/dgf_tlb.sv
 rtl/lsu/dgf_lsu_pkg.sv
 rtl/lsu/dgf_lsu_lq.sv
 rtl/lsu/dgf_lsu_sq.sv
+rtl/lsu/dgf_lsu_forward.sv
+rtl/lsu/dgf_lsu_drain.sv
 rtl/lsu/dgf_lsu_storeset.sv
 rtl/lsu/dgf_lsu_load.sv
+rtl/lsu/dgf_lsu_head.sv
+rtl/lsu/dgf_lsu_sta.sv
 rtl/lsu/dgf_lsu.sv

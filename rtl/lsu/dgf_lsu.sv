@@ -120,6 +120,8 @@ module dgf_lsu
   logic miss_busy;
 
   assign tlb_access = {ACCESS_STORE, ACCESS_LOAD};
+  assign tlb_dirty[0] = 1'b0;
+  assign tlb_reread[0] = 1'b0;
 
   dgf_tlb #(
       .ENTRIES(32),
@@ -300,79 +302,88 @@ module dgf_lsu
       .store_name       (store_name)
   );
 
-  // store address stages: SA0 adds, SA1 translates, SA2 writes the queue
-  typedef struct packed {
-    logic               valid;
-    store_pass_e        pass;
-    logic               ask_dirty;
-    logic               ask_reread;
-    sq_id_t             sq;
-    logic [VADDR_W-1:0] vaddr;
-    logic               bad;
-    exc_cause_e         cause;
-    xlen_t              tval;
-    mem_size_e          size;
-    logic               atomic;
-    amo_op_e            amo;
-    rob_id_t            rob;
-    preg_t              pdst;
-    logic               pdst_valid;
-    logic               pred_named;
-    sq_id_t             pred_sq;
-  } store_stage_t;
-
-  store_stage_t sa0;
-  store_stage_t sa1;
-
-  // head unit state seen by both queues
-  typedef enum logic [1:0] {
-    HEAD_IDLE = 2'd0,
-    HEAD_REQUEST = 2'd1,
-    HEAD_WAIT = 2'd2,
-    HEAD_DONE = 2'd3
-  } head_state_e;
-
-  head_state_e head_state;
-  logic head_from_sq;
-  logic head_discard;
-  logic head_announced;
-  logic [LQ_IDX_W-1:0] head_lq;
-  logic head_error;
-  xlen_t head_value;
-  rob_id_t head_rob;
-  preg_t head_pdst;
-  logic head_pdst_valid;
-  logic head_consumed;
-  head_start_t head_start;
+  // head unit
   logic head_idle;
-
-  assign head_idle = (head_state == HEAD_IDLE);
-
-  paddr_t head_paddr;
-  mem_size_e head_size;
-  amo_op_e head_amo;
-  logic head_io;
-  xlen_t head_operand;
-  logic head_sc_fail;
+  logic head_answer;
+  logic head_error;
+  logic [LQ_IDX_W-1:0] head_lq;
+  xlen_t head_value;
+  head_start_t head_start;
+  logic head_consumed;
   logic atomic_start;
-  logic head_request;
+  logic atomic_pass;
+  rob_id_t atomic_rob;
+  preg_t atomic_pdst;
+  logic atomic_pdst_valid;
+  logic atomic_word;
+  xlen_t atomic_tval;
+  logic head_sc_fail;
 
-  // store address results
-  typedef struct packed {
-    sq_sta_t    write;
-    logic       fault;
-    exc_cause_e cause;
-    xlen_t      tval;
-    sq_id_t     sq;
-  } store_result_t;
-
-  store_result_t sa2;
+  // store address pipe
   logic sta_search_valid;
   logic [PAGE_OFFSET_W-4:0] sta_key;
   logic [7:0] sta_lanes;
   logic [7:0] sta_hi_lanes;
-  logic sa2_live;
+  sq_id_t sta_sq;
+  logic [SQ_IDX_W-1:0] upper_query;
   logic sa2_complete;
+  rob_id_t sa2_rob;
+  logic sa2_fault;
+  exc_cause_e sa2_cause;
+  xlen_t sa2_tval;
+
+  dgf_lsu_sta u_sta (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .exec            (exec_sta),
+      .int_results     (int_results),
+      .ls_priv         (ls_priv),
+      .satp_mode       (satp_mode),
+      .kill_valid      (kill_valid),
+      .kill_sq         (branch.sq),
+      .flush           (flush.valid),
+      .head_valid      (commit.head_valid),
+      .head            (commit.head),
+      .retry           (retry),
+      .retry_take      (retry_take),
+      .sq_head         (sq_head),
+      .pred_query      (pred_query),
+      .pred_named      (pred_named),
+      .pred_sq         (pred_sq),
+      .addr_known      (addr_known),
+      .upper_query     (upper_query),
+      .upper_fault     (upper_fault),
+      .upper_page_fault(upper_page_fault),
+      .upper_io        (upper_io),
+      .upper_clean     (upper_clean),
+      .tlb_valid       (tlb_valid[1]),
+      .tlb_vpn         (tlb_vpn[1]),
+      .tlb_dirty       (tlb_dirty[1]),
+      .tlb_reread      (tlb_reread[1]),
+      .tlb_oldest      (tlb_oldest[1]),
+      .tlb_hit         (tlb_hit[1]),
+      .tlb_ppn         (tlb_ppn[1]),
+      .tlb_page_fault  (tlb_page_fault[1]),
+      .tlb_access_fault(tlb_access_fault[1]),
+      .tlb_dirty_needed(tlb_dirty_needed[1]),
+      .tlb_io          (tlb_io[1]),
+      .tlb_fault_taken (store_fault_taken),
+      .mark_report     (mark_report),
+      .sta_write       (sta_write),
+      .search_valid    (sta_search_valid),
+      .search_key      (sta_key),
+      .search_lanes    (sta_lanes),
+      .search_hi_lanes (sta_hi_lanes),
+      .search_sq       (sta_sq),
+      .searched        (sta_searched),
+      .known           (sta_known),
+      .known_sq        (sta_known_sq),
+      .complete        (sa2_complete),
+      .complete_rob    (sa2_rob),
+      .complete_fault  (sa2_fault),
+      .complete_cause  (sa2_cause),
+      .complete_tval   (sa2_tval)
+  );
 
   dgf_lsu_lq u_lq (
       .clk              (clk),
@@ -407,7 +418,7 @@ module dgf_lsu
       .refill_error     (dcache.refill_error),
       .walk_pending     (walk_pending),
       .head_idle        (head_idle),
-      .head_answer      ((head_state == HEAD_DONE) && !head_from_sq && !head_discard),
+      .head_answer      (head_answer),
       .head_answer_error(head_error),
       .head_answer_lq   (head_lq),
       .replay           (replay),
@@ -419,7 +430,7 @@ module dgf_lsu
       .search_key       (sta_key),
       .search_lanes     (sta_lanes),
       .search_hi_lanes  (sta_hi_lanes),
-      .search_sq        (sa2.sq),
+      .search_sq        (sta_sq),
       .pipe_valid       (pipe_valid),
       .pipe_hi          (pipe_hi),
       .pipe_lq          (pipe_lq),
@@ -463,7 +474,7 @@ module dgf_lsu
       .walk_pending     (walk_pending),
       .retry_take       (retry_take),
       .retry            (retry),
-      .upper_query      (sa1.sq.idx),
+      .upper_query      (upper_query),
       .upper_fault      (upper_fault),
       .upper_page_fault (upper_page_fault),
       .upper_io         (upper_io),
@@ -530,13 +541,13 @@ module dgf_lsu
       .flush(flush.valid),
       .replay(replay),
       .replay_take(replay_take),
-      .atomic_pass((head_state == HEAD_DONE) && head_from_sq && !head_announced && !head_discard),
-      .atomic_rob(head_rob),
-      .atomic_pdst(head_pdst),
-      .atomic_pdst_valid(head_pdst_valid),
-      .atomic_word(head_size == SIZE_W),
+      .atomic_pass(atomic_pass),
+      .atomic_rob(atomic_rob),
+      .atomic_pdst(atomic_pdst),
+      .atomic_pdst_valid(atomic_pdst_valid),
+      .atomic_word(atomic_word),
       .atomic_error(head_error),
-      .atomic_tval(XLEN'(head_paddr)),
+      .atomic_tval(atomic_tval),
       .atomic_take(atomic_take),
       .announce(wakeup.replay_announce),
       .announce_pdst(wakeup.replay_pdst),
@@ -635,9 +646,6 @@ module dgf_lsu
   end
 
   // store data
-  function automatic logic store_dies(sq_id_t id, logic kill_now, sq_id_t kill_id, logic flush_now);
-    return flush_now || (kill_now && !sq_before(id, kill_id));
-  endfunction
 
   assign std_data = !exec_std.src2_bypass ? exec_std.src2 : exec_std.uop.psrc2_fp ? fp_result(
       exec_std.src2_port, fp_results
@@ -647,222 +655,6 @@ module dgf_lsu
   assign std_valid = exec_std.valid && !store_dies(
       exec_std.uop.sq, kill_valid, branch.sq, flush.valid
   );
-
-  xlen_t sta_base;
-  xlen_t sta_offset;
-  xlen_t sta_sum;
-
-  // an amo carries aq and rl in imm, so its offset is zero
-  assign sta_base = exec_sta.src1_bypass ? int_result(
-      exec_sta.src1_port, int_results
-  ) : exec_sta.src1;
-  assign sta_offset = (exec_sta.uop.f.fu == FU_AMO) ? '0 :
-      {{(XLEN - 32) {exec_sta.uop.f.imm[31]}}, exec_sta.uop.f.imm};
-  assign sta_sum = sta_base + sta_offset;
-
-
-  assign retry_take = !exec_sta.valid && retry.valid && !flush.valid;
-
-  // a stored address is in range, so its sign extension is the address as computed
-  xlen_t retry_full;
-  xlen_t retry_upper;
-
-  assign retry_full  = vaddr_sext('{invalid: 1'b0, addr: retry.vaddr});
-  assign retry_upper = next_page(retry_full[XLEN-1:PAGE_OFFSET_W]);
-
-  always_comb begin
-    sa0 = '0;
-    if (exec_sta.valid) begin
-      sa0.valid      = 1'b1;
-      sa0.pass       = SPASS_NORMAL;
-      sa0.sq         = exec_sta.uop.sq;
-      sa0.vaddr      = sta_sum[VADDR_W-1:0];
-      sa0.tval       = sta_sum;
-      sa0.size       = exec_sta.uop.f.mem_size;
-      sa0.atomic     = (exec_sta.uop.f.fu == FU_AMO);
-      sa0.amo        = amo_op_e'(exec_sta.uop.f.op[3:0]);
-      sa0.rob        = exec_sta.uop.rob;
-      sa0.pdst       = exec_sta.uop.pdst;
-      sa0.pdst_valid = exec_sta.uop.pdst_valid;
-      // the range of the full sum is checked in SA1, off the adder's path
-      sa0.bad        = sa0.atomic && misaligned(sta_sum[2:0], sa0.size);
-      sa0.cause      = EXC_STORE_MISALIGNED;
-    end else if (retry_take) begin
-      sa0.valid = 1'b1;
-      sa0.pass = retry.pass;
-      sa0.ask_dirty = retry.ask_dirty;
-      sa0.ask_reread = retry.ask_reread;
-      sa0.sq.idx = retry.sq;
-      sa0.sq.wrap = (retry.sq >= sq_head.idx) ? sq_head.wrap : !sq_head.wrap;
-      // the upper half of a store across a page starts at the next page
-      sa0.tval = (retry.pass == SPASS_SPLIT_HI) ? retry_upper : retry_full;
-      sa0.vaddr = sa0.tval[VADDR_W-1:0];
-      sa0.size = retry.size;
-      sa0.atomic = retry.atomic;
-      sa0.amo = retry.amo;
-      sa0.rob = retry.rob;
-      sa0.pdst = retry.pdst;
-      sa0.pdst_valid = retry.pdst_valid;
-    end
-  end
-
-  assign pred_query = sa0.sq.idx;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) sa1.valid <= 1'b0;
-    else sa1.valid <= sa0.valid && !store_dies(sa0.sq, kill_valid, branch.sq, flush.valid);
-    sa1[$bits(store_stage_t)-2:0] <= sa0[$bits(store_stage_t)-2:0];
-    sa1.pred_named <= pred_named && ((sa0.pass == SPASS_NORMAL) || (sa0.pass == SPASS_RETRY));
-    sa1.pred_sq <= pred_sq;
-  end
-
-  // SA1
-  logic sa1_live;
-  logic sa1_misaligned;
-  logic sa1_page_cross;
-  logic sa1_first;
-  logic sa1_upper;
-  logic sa1_lower;
-  xlen_t sa1_upper_tval;
-  paddr_t sa1_paddr;
-  sq_sta_t sa1_result;
-  logic sa1_fault;
-  exc_cause_e sa1_cause;
-  xlen_t sa1_tval;
-
-  logic sa1_bad;
-  logic sa1_upper_bad;
-  logic sa1_order_wait;
-
-  // an older store of the same set still without its address holds this one back
-  assign sa1_order_wait = sa1.pred_named && sq_before(
-      sa1.pred_sq, sa1.sq
-  ) && !sq_before(
-      sa1.pred_sq, sq_head
-  ) && !addr_known[sa1.pred_sq.idx] && !(sta_known && (sa2.sq.idx == sa1.pred_sq.idx));
-
-  assign sa1_bad = sa1.bad || ((sa1.pass == SPASS_NORMAL) && out_of_range(
-      sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
-  ));
-  assign sa1_upper_bad = (sa1.pass == SPASS_SPLIT_HI) && out_of_range(
-      sa1.tval[XLEN-1:SV39_TOP], ls_priv, satp_mode
-  );
-  assign sa1_live = sa1.valid && !store_dies(sa1.sq, kill_valid, branch.sq, flush.valid);
-  assign sa1_misaligned = misaligned(sa1.vaddr[2:0], sa1.size);
-  assign sa1_page_cross = crosses_page(sa1.vaddr[PAGE_OFFSET_W-1:0], sa1.size);
-  assign sa1_first = (sa1.pass == SPASS_NORMAL) || (sa1.pass == SPASS_RETRY);
-  assign sa1_upper = (sa1.pass == SPASS_SPLIT_HI);
-  assign sa1_lower = (sa1.pass == SPASS_SPLIT_LO);
-  assign sa1_upper_tval = next_page(
-      {{(XLEN - VADDR_W) {sa1.vaddr[VADDR_W-1]}}, sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W]}
-  );
-  assign sa1_paddr = {tlb_ppn[1], sa1.vaddr[PAGE_OFFSET_W-1:0]};
-
-  // the first pass of a store across a page leaves both lookups to the split passes
-  assign tlb_valid[1] = sa1.valid && !sa1_bad && !sa1_upper_bad && !sa1_order_wait &&
-      !(sa1_page_cross && sa1_first);
-  assign tlb_vpn[1] = sa1.vaddr[VADDR_W-1:PAGE_OFFSET_W];
-  assign tlb_dirty = {sa1.ask_dirty, 1'b0};
-  assign tlb_reread = {sa1.ask_reread, 1'b0};
-  assign tlb_oldest[1] = commit.head_valid && (commit.head == sa1.rob);
-
-  always_comb begin
-    sa1_result            = '0;
-    sa1_result.valid      = sa1_live;
-    sa1_result.sq         = sa1.sq.idx;
-    sa1_result.pass       = sa1.pass;
-    sa1_result.wait_kind  = STA_NONE;
-    sa1_result.addr       = sa1.vaddr;
-    sa1_result.size       = sa1.size;
-    sa1_result.atomic     = sa1.atomic;
-    sa1_result.amo        = sa1.amo;
-    sa1_result.rob        = sa1.rob;
-    sa1_result.pdst       = sa1.pdst;
-    sa1_result.pdst_valid = sa1.pdst_valid;
-    sa1_result.io         = tlb_io[1];
-    sa1_fault             = 1'b0;
-    sa1_cause             = tlb_page_fault[1] ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-    sa1_tval              = sa1.tval;
-    if (sa1_bad) begin
-      sa1_fault = 1'b1;
-      sa1_cause = sa1.bad ? sa1.cause :
-          translating(ls_priv, satp_mode) ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-    end else if (sa1_upper_bad) begin
-      // an upper page out of range is kept as its fault, which the lower half's faults precede
-      sa1_result.wait_kind     = STA_SPLIT;
-      sa1_result.hi_fault      = 1'b1;
-      sa1_result.hi_page_fault = translating(ls_priv, satp_mode);
-    end else if (sa1_order_wait) begin
-      sa1_result.wait_kind = STA_ORDER;
-    end else if (sa1_page_cross && sa1_first) begin
-      sa1_result.wait_kind = STA_SPLIT;
-    end else if (!tlb_hit[1]) begin
-      sa1_result.wait_kind = STA_TLB;
-    end else if (sa1_upper && (tlb_page_fault[1] || tlb_access_fault[1])) begin
-      // the upper fault is kept and taken only if the lower half passes
-      sa1_result.wait_kind     = STA_SPLIT;
-      sa1_result.hi_fault      = 1'b1;
-      sa1_result.hi_page_fault = tlb_page_fault[1];
-    end else if (tlb_page_fault[1] || tlb_access_fault[1]) begin
-      sa1_fault = 1'b1;
-    end else if (sa1_upper) begin
-      sa1_result.wait_kind = STA_SPLIT;
-      sa1_result.addr      = VADDR_W'(sa1_paddr);
-      sa1_result.hi_clean  = tlb_dirty_needed[1];
-    end else if (tlb_dirty_needed[1] && !sa1_lower) begin
-      sa1_result.wait_kind = STA_DIRTY;
-    end else if (tlb_io[1] && (sa1.atomic || sa1_misaligned)) begin
-      sa1_fault = 1'b1;
-      sa1_cause = EXC_STORE_ACCESS;
-    end else if (sa1_lower && upper_fault) begin
-      sa1_fault = 1'b1;
-      sa1_cause = upper_page_fault ? EXC_STORE_PAGE : EXC_STORE_ACCESS;
-      sa1_tval  = sa1_upper_tval;
-    end else if (sa1_lower && upper_io) begin
-      sa1_fault = 1'b1;
-      sa1_cause = EXC_STORE_ACCESS;
-      sa1_tval  = sa1_upper_tval;
-    end else if (sa1_lower && (tlb_dirty_needed[1] || upper_clean)) begin
-      // both pages have passed, so their D bits may now be set
-      sa1_result.wait_kind = STA_DIRTY;
-      sa1_result.lo_clean  = tlb_dirty_needed[1];
-    end else begin
-      sa1_result.done = 1'b1;
-      sa1_result.addr = VADDR_W'(sa1_paddr);
-    end
-    if (sa1_fault) sa1_result.wait_kind = STA_NONE;
-  end
-
-  assign store_fault_taken = sa1_live && !sa1_bad && tlb_valid[1] && tlb_hit[1] &&
-      (tlb_page_fault[1] || tlb_access_fault[1]);
-
-  // SA2
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) sa2.write.valid <= 1'b0;
-    else sa2.write.valid <= sa1_result.valid;
-    sa2.write[$bits(sq_sta_t)-2:0] <= sa1_result[$bits(sq_sta_t)-2:0];
-    sa2.fault <= sa1_fault;
-    sa2.cause <= sa1_cause;
-    sa2.tval  <= sa1_tval;
-    sa2.sq    <= sa1.sq;
-  end
-
-  assign sa2_live = sa2.write.valid && !store_dies(sa2.sq, kill_valid, branch.sq, flush.valid);
-  assign sta_key = sa2.write.addr[PAGE_OFFSET_W-1:3];
-  assign sta_lanes = access_lanes(sa2.write.addr[2:0], sa2.write.size, 1'b0);
-  assign sta_hi_lanes = access_lanes(sa2.write.addr[2:0], sa2.write.size, 1'b1);
-  assign sta_search_valid = sa2_live && sa2.write.done;
-  assign sta_known = sta_search_valid;
-  assign sta_known_sq = sa2.sq.idx;
-  assign sta_searched = sa2.write.valid && sa2.write.done;
-  assign sa2_complete = sa2_live && (sa2.fault || (sa2.write.done && !sa2.write.atomic));
-
-  always_comb begin
-    sta_write        = sa2.write;
-    sta_write.valid  = sa2_live;
-    sta_write.report = sa2_complete && mark_report;
-  end
 
   // completions: a load to refetch first, then the address pass, then owed reports
   logic report_on_st;
@@ -888,10 +680,10 @@ module dgf_lsu
       done_st.replay = 1'b1;
     end else if (sa2_complete) begin
       done_st.valid = 1'b1;
-      done_st.rob   = sa2.write.rob;
+      done_st.rob   = sa2_rob;
       done_st.part  = UOP_STA;
-      done_st.exc   = '{valid: sa2.fault, cause: sa2.cause};
-      done_st.tval  = sa2.tval;
+      done_st.exc   = '{valid: sa2_fault, cause: sa2_cause};
+      done_st.tval  = sa2_tval;
     end else if (report_on_st) begin
       done_st.valid = 1'b1;
     end
@@ -915,101 +707,46 @@ module dgf_lsu
   assign done_ld.fflags = '0;
   assign done_ld.taken  = 1'b0;
 
-  // head unit: io loads, lr, sc and amos at the rob head
+  dgf_lsu_head u_head (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush.valid),
+      .start            (head_start),
+      .idle             (head_idle),
+      .answer           (head_answer),
+      .answer_error     (head_error),
+      .answer_lq        (head_lq),
+      .answer_value     (head_value),
+      .consumed         (head_consumed),
+      .atomic           (atomic),
+      .atomic_start     (atomic_start),
+      .atomic_pass      (atomic_pass),
+      .atomic_take      (atomic_take),
+      .atomic_rob       (atomic_rob),
+      .atomic_pdst      (atomic_pdst),
+      .atomic_pdst_valid(atomic_pdst_valid),
+      .atomic_word      (atomic_word),
+      .atomic_tval      (atomic_tval),
+      .atomic_sc_fail   (head_sc_fail),
+      .atomic_value     (atomic_value),
+      .dirty_start      (retry_take && retry.ask_dirty),
+      .commit_first     (commit.valid[0]),
+      .side_effect      (fence.side_effect_pending),
+      .dc_valid         (dcache.head_valid),
+      .dc_ready         (dcache.head_ready),
+      .dc_io_load       (dcache.head_io_load),
+      .dc_amo           (dcache.head_amo),
+      .dc_word          (dcache.head_word),
+      .dc_paddr         (dcache.head_paddr),
+      .dc_size          (dcache.head_size),
+      .dc_data          (dcache.head_data),
+      .dc_resp_valid    (dcache.head_resp_valid),
+      .dc_resp_error    (dcache.head_resp_error),
+      .dc_resp_sc_fail  (dcache.head_resp_sc_fail),
+      .dc_resp_data     (dcache.head_resp_data)
+  );
 
-  assign atomic_start   = atomic.valid && head_idle && !head_start.valid && !flush.valid;
-  assign head_request   = (head_state == HEAD_REQUEST);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_state     <= HEAD_IDLE;
-      head_discard   <= 1'b0;
-      head_announced <= 1'b0;
-    end else begin
-      unique case (head_state)
-        HEAD_IDLE: begin
-          head_discard   <= 1'b0;
-          head_announced <= 1'b0;
-          if (head_start.valid || atomic_start) head_state <= HEAD_REQUEST;
-        end
-        HEAD_REQUEST: begin
-          if (dcache.head_ready) head_state <= HEAD_WAIT;
-          if (flush.valid) head_discard <= 1'b1;
-        end
-        HEAD_WAIT: begin
-          if (dcache.head_resp_valid) begin
-            head_state <= (head_discard || flush.valid) ? HEAD_IDLE : HEAD_DONE;
-          end else if (flush.valid) begin
-            head_discard <= 1'b1;
-          end
-        end
-        default: begin
-          if (atomic_take) head_announced <= 1'b1;
-          if (head_consumed || flush.valid) head_state <= HEAD_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (head_idle && head_start.valid) begin
-      head_from_sq    <= 1'b0;
-      head_lq         <= head_start.lq;
-      head_paddr      <= head_start.paddr;
-      head_size       <= head_start.size;
-      head_amo        <= AMO_LR;
-      head_io         <= !head_start.lr;
-      head_operand    <= '0;
-      head_pdst_valid <= 1'b0;
-    end else if (atomic_start) begin
-      head_from_sq    <= 1'b1;
-      head_paddr      <= atomic.paddr;
-      head_size       <= atomic.size;
-      head_amo        <= atomic.amo;
-      head_io         <= 1'b0;
-      head_operand    <= atomic.data;
-      head_rob        <= atomic.rob;
-      head_pdst       <= atomic.pdst;
-      head_pdst_valid <= atomic.pdst_valid;
-    end
-    if ((head_state == HEAD_WAIT) && dcache.head_resp_valid) begin
-      head_error   <= dcache.head_resp_error;
-      head_sc_fail <= dcache.head_resp_sc_fail;
-      if (head_amo == AMO_SC) head_value <= XLEN'(dcache.head_resp_sc_fail);
-      else head_value <= dcache.head_resp_data;
-
-    end
-  end
-
-  // the value an atomic leaves in memory, for the trace at its commit
-  always_ff @(posedge clk) begin
-    if ((head_state == HEAD_DONE) && head_from_sq) begin
-      atomic_value <= (head_amo == AMO_SC) ? head_operand :
-          amo_result(head_amo, head_size == SIZE_W, head_value, head_operand);
-    end
-  end
-
-  assign dcache.head_valid        = head_request;
-  assign dcache.head_io_load      = head_io;
-  assign dcache.head_amo          = head_amo;
-  assign dcache.head_word         = (head_size == SIZE_W);
-  assign dcache.head_paddr        = head_paddr;
-  assign dcache.head_size         = head_size;
-  assign dcache.head_data         = head_operand;
   assign dcache.clear_reservation = fence.clear_reservation;
-
-  // side effects hold interrupts off until the macro-op commits
-  logic side_effect;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush.valid) side_effect <= 1'b0;
-    else if ((head_idle && head_start.valid && !head_start.lr) || atomic_start ||
-             (retry_take && retry.ask_dirty))
-      side_effect <= 1'b1;
-    else if (commit.valid[0]) side_effect <= 1'b0;
-  end
-
-  assign fence.side_effect_pending = side_effect;
   assign fence.sq_empty = sq_empty;
 
   // events

@@ -108,8 +108,12 @@ module dgf_lsu_lq
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
 
+  // a prefix or in log steps; the carry chain of bits & -bits would ripple across the queue
   function automatic logic [LQ_DEPTH-1:0] lowest_one(logic [LQ_DEPTH-1:0] bits);
-    return bits & (~bits + LQ_DEPTH'(1));
+    logic [LQ_DEPTH-1:0] seen;
+    seen = bits;
+    for (int step = 1; step < LQ_DEPTH; step = step * 2) seen = seen | (seen << step);
+    return bits & ~(seen << 1);
   endfunction
 
   function automatic logic [LQ_DEPTH-1:0] first_from(logic [LQ_DEPTH-1:0] bits, lq_idx_t start);
@@ -325,15 +329,20 @@ module dgf_lsu_lq
     for (int e = 0; e < LQ_DEPTH; e++) done_hit[e] = hit[e] && done_mask[e];
     oldest      = first_from(done_hit, head_id.idx);
     mark_report = |done_hit;
-    mark_rob    = rob[encode(oldest)];
+    mark_rob    = '0;
+    for (int e = 0; e < LQ_DEPTH; e++)
+    mark_rob = mark_rob | ({$bits(rob_id_t) {oldest[e]}} & rob[e]);
   end
 
+  // the wrap bit comes from the one-hot pick, so it does not wait for the encoder
   always_comb begin
-    lq_idx_t first;
-    first              = encode(first_from(match, head_id.idx));
+    logic [LQ_DEPTH-1:0] pick;
+    logic [LQ_DEPTH-1:0] from_head;
+    for (int e = 0; e < LQ_DEPTH; e++) from_head[e] = (e >= int'(head_id.idx));
+    pick               = first_from(match, head_id.idx);
     search_hit         = |match;
-    search_hit_lq.idx  = first;
-    search_hit_lq.wrap = (first >= head_id.idx) ? head_id.wrap : !head_id.wrap;
+    search_hit_lq.idx  = encode(pick);
+    search_hit_lq.wrap = (|(pick & from_head)) ? head_id.wrap : !head_id.wrap;
   end
 
   assign named_valid = named[named_query];

@@ -264,19 +264,30 @@ package dgf_lsu_pkg;
     endcase
   endfunction
 
-  // the value an amo leaves in memory, right-aligned
-  function automatic xlen_t amo_result(amo_op_e op, logic word, xlen_t old_value, xlen_t operand);
+  // the value an amo leaves in memory, right-aligned, in two steps: the extension, sum and
+  // compares, then the result from them as they were registered
+  function automatic xlen_t amo_extend(logic word, xlen_t value);
+    return word ? {{32{value[31]}}, value[31:0]} : value;
+  endfunction
+
+  function automatic logic [1:0] amo_compare(logic word, xlen_t old_value, xlen_t operand);
     xlen_t a;
     xlen_t b;
-    xlen_t r;
     logic  less_signed;
     logic  less_unsigned;
     a = word ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
     b = word ? {{32{operand[31]}}, operand[31:0]} : operand;
     less_signed = $signed(a) < $signed(b);
     less_unsigned = word ? (a[31:0] < b[31:0]) : (a < b);
+    return {less_signed, less_unsigned};
+  endfunction
+
+  // a and b as amo_compare extends them, with their sum
+  function automatic xlen_t amo_result(amo_op_e op, logic word, xlen_t a, xlen_t b, xlen_t sum,
+                                       logic less_signed, logic less_unsigned);
+    xlen_t r;
     case (op)
-      AMO_ADD:  r = a + b;
+      AMO_ADD:  r = sum;
       AMO_XOR:  r = a ^ b;
       AMO_AND:  r = a & b;
       AMO_OR:   r = a | b;
@@ -316,6 +327,52 @@ package dgf_lsu_pkg;
 
   function automatic logic sq_before(sq_id_t a, sq_id_t b);
     return (a.wrap == b.wrap) ? (a.idx < b.idx) : (a.idx >= b.idx);
+  endfunction
+
+  // a store pass that a flush or a kill at or before it takes
+  function automatic logic store_dies(sq_id_t id, logic kill_now, sq_id_t kill_id, logic flush_now);
+    return flush_now || (kill_now && !sq_before(id, kill_id));
+  endfunction
+
+  // store queue picks; an id of a live entry from its index
+  function automatic sq_id_t sq_entry_id(logic [SQ_IDX_W-1:0] index, sq_id_t from);
+    sq_id_t id;
+    id.idx  = index;
+    id.wrap = (index >= from.idx) ? from.wrap : !from.wrap;
+    return id;
+  endfunction
+
+  // prefix ors in log steps, so a pick does not ripple across the queue
+  function automatic logic [SQ_DEPTH-1:0] sq_lowest_one(logic [SQ_DEPTH-1:0] bits);
+    logic [SQ_DEPTH-1:0] seen;
+    seen = bits;
+    for (int step = 1; step < SQ_DEPTH; step = step * 2) seen = seen | (seen << step);
+    return bits & ~(seen << 1);
+  endfunction
+
+  function automatic logic [SQ_DEPTH-1:0] sq_highest_one(logic [SQ_DEPTH-1:0] bits);
+    logic [SQ_DEPTH-1:0] seen;
+    seen = bits;
+    for (int step = 1; step < SQ_DEPTH; step = step * 2) seen = seen | (seen >> step);
+    return bits & ~(seen >> 1);
+  endfunction
+
+  function automatic logic [SQ_IDX_W-1:0] sq_encode(logic [SQ_DEPTH-1:0] onehot);
+    logic [SQ_IDX_W-1:0] index;
+    index = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      if (onehot[e]) index = index | SQ_IDX_W'(e);
+    end
+    return index;
+  endfunction
+
+  // the first set bit at or after start, wrapping
+  function automatic logic [SQ_DEPTH-1:0] sq_first_from(logic [SQ_DEPTH-1:0] bits,
+                                                        logic [SQ_IDX_W-1:0] start);
+    logic [SQ_DEPTH-1:0] upper;
+    upper = '0;
+    for (int e = 0; e < SQ_DEPTH; e++) upper[e] = bits[e] && (e >= int'(start));
+    return (|upper) ? sq_lowest_one(upper) : sq_lowest_one(bits);
   endfunction
 
   // entries from the first id up to the second, as a mask over the queue

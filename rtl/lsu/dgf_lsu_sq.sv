@@ -157,51 +157,10 @@ module dgf_lsu_sq
   sq_id_t                       drain_id;
   sq_id_t                       tail_id;
 
-  // id of a live entry, from its index
-  function automatic sq_id_t entry_id(sq_idx_t index, sq_id_t from);
-    sq_id_t id;
-    id.idx  = index;
-    id.wrap = (index >= from.idx) ? from.wrap : !from.wrap;
-    return id;
-  endfunction
-
-  function automatic logic [SQ_DEPTH-1:0] lowest_one(logic [SQ_DEPTH-1:0] bits);
-    return bits & (~bits + SQ_DEPTH'(1));
-  endfunction
-
-  function automatic logic [SQ_DEPTH-1:0] highest_one(logic [SQ_DEPTH-1:0] bits);
-    logic [SQ_DEPTH-1:0] result;
-    logic seen;
-    result = '0;
-    seen   = 1'b0;
-    for (int e = SQ_DEPTH - 1; e >= 0; e--) begin
-      result[e] = bits[e] && !seen;
-      seen = seen || bits[e];
-    end
-    return result;
-  endfunction
-
-  function automatic sq_idx_t encode(logic [SQ_DEPTH-1:0] onehot);
-    sq_idx_t index;
-    index = '0;
-    for (int e = 0; e < SQ_DEPTH; e++) begin
-      if (onehot[e]) index = index | sq_idx_t'(e);
-    end
-    return index;
-  endfunction
-
-  // the first set bit at or after start, wrapping
-  function automatic logic [SQ_DEPTH-1:0] first_from(logic [SQ_DEPTH-1:0] bits, sq_idx_t start);
-    logic [SQ_DEPTH-1:0] upper;
-    upper = '0;
-    for (int e = 0; e < SQ_DEPTH; e++) upper[e] = bits[e] && (e >= int'(start));
-    return (|upper) ? lowest_one(upper) : lowest_one(bits);
-  endfunction
-
   // kill
-  logic [SQ_DEPTH-1:0] killed;
-  sq_id_t commit_next;
-  logic [2:0] commit_count;
+  logic      [    SQ_DEPTH-1:0] killed;
+  sq_id_t                       commit_next;
+  logic      [             2:0] commit_count;
 
   always_comb begin
     commit_count = '0;
@@ -294,9 +253,9 @@ module dgf_lsu_sq
   sq_idx_t read_index;
   xlen_t read_data;
 
-  assign fixup_pick = lowest_one(fixup & valid);
+  assign fixup_pick = sq_lowest_one(fixup & valid);
   assign fixup_now  = |fixup_pick;
-  assign read_index = fixup_now ? encode(fixup_pick) : drain_id.idx;
+  assign read_index = fixup_now ? sq_encode(fixup_pick) : drain_id.idx;
   assign read_data  = data[read_index];
 
   // data written now
@@ -314,103 +273,41 @@ module dgf_lsu_sq
   assign data_event_sq = fixup_now ? read_index : std_sq;
 
   // the drain
-  typedef struct packed {
-    logic            valid;
-    logic [DW_W-1:0] dw;
-    xlen_t           data;
-    logic [7:0]      lanes;
-    logic            io;
-    sq_idx_t         first;
-  } drain_t;
-
-  drain_t stage;
-  drain_t send;
-  logic send_free;
   logic candidate;
   logic candidate_atomic;
-  logic candidate_split;
   logic candidate_merge;
-  logic stage_move;
-  logic stage_load;
-  logic [7:0] candidate_lanes;
-  logic [DW_W-1:0] candidate_dw;
-
-  logic split_lo_staged;
+  sq_idx_t merge_first;
   logic [DW_W-1:0] drain_upper_dw;
 
-  assign send_free = !send.valid || store_ready;
-  // The upper write of a split store waits until the lower one has landed. Writes to two lines
-  // can land in either order, and the landing does not say which half it was.
-  assign candidate = (drain_id != commit_id) && !fixup_now &&
-      !(split_lo_staged && !half_landed[drain_id.idx]);
-  assign candidate_atomic = is_atomic[drain_id.idx];
-  assign candidate_split = is_split[drain_id.idx];
-  assign candidate_lanes = access_lanes(
-      addr[drain_id.idx][2:0], size[drain_id.idx], candidate_split && split_lo_staged
+  dgf_lsu_drain u_drain (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .commit_id        (commit_id),
+      .hold             (fixup_now),
+      .drain_id         (drain_id),
+      .entry_atomic     (is_atomic[drain_id.idx]),
+      .entry_split      (is_split[drain_id.idx]),
+      .entry_io         (is_io[drain_id.idx]),
+      .entry_half_landed(half_landed[drain_id.idx]),
+      .entry_offset     (addr[drain_id.idx][2:0]),
+      .entry_size       (size[drain_id.idx]),
+      .entry_dw         (addr[drain_id.idx][PADDR_W-1:3]),
+      .entry_upper_dw   (drain_upper_dw),
+      .entry_data       (read_data),
+      .first_merged     (merged_next[merge_first]),
+      .first_split      (is_split[merge_first]),
+      .candidate        (candidate),
+      .candidate_atomic (candidate_atomic),
+      .merge            (candidate_merge),
+      .merge_first      (merge_first),
+      .store_valid      (store_valid),
+      .store_ready      (store_ready),
+      .store_paddr      (store_paddr),
+      .store_data       (store_data),
+      .store_mask       (store_mask),
+      .store_uncached   (store_uncached),
+      .store_id         (store_id)
   );
-  assign candidate_dw = (candidate_split && split_lo_staged) ? drain_upper_dw :
-      addr[drain_id.idx][PADDR_W-1:3];
-  assign candidate_merge = candidate && !candidate_atomic && !candidate_split && stage.valid &&
-      !stage.io && !is_io[drain_id.idx] && !merged_next[stage.first] &&
-      !is_split[stage.first] && (stage.dw == candidate_dw) &&
-      (drain_id.idx == sq_idx_t'(stage.first + 1'b1));
-  assign stage_move = stage.valid && send_free && !candidate_merge;
-  assign stage_load = candidate && !candidate_atomic && !candidate_merge &&
-      (!stage.valid || stage_move);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage.valid     <= 1'b0;
-      send.valid      <= 1'b0;
-      drain_id        <= '0;
-      split_lo_staged <= 1'b0;
-    end else begin
-      if (stage_move) send <= stage;
-      else if (send.valid && store_ready) send.valid <= 1'b0;
-
-      if (candidate_merge) begin
-        stage.data <= (stage.data & ~lane_bits(
-            candidate_lanes
-        )) | (read_data & lane_bits(
-            candidate_lanes
-        ));
-        stage.lanes <= stage.lanes | candidate_lanes;
-      end else if (stage_load) begin
-        stage.valid <= 1'b1;
-        stage.dw    <= candidate_dw;
-        stage.data  <= read_data;
-        stage.lanes <= candidate_lanes;
-        stage.io    <= is_io[drain_id.idx];
-        stage.first <= drain_id.idx;
-      end else if (stage_move) begin
-        stage.valid <= 1'b0;
-      end
-
-      // a split store takes the stage twice, lower half first
-      if (stage_load && candidate_split && !split_lo_staged) begin
-        split_lo_staged <= 1'b1;
-      end else begin
-        if (stage_load && candidate_split) split_lo_staged <= 1'b0;
-        if ((candidate && (candidate_atomic || candidate_merge)) ||
-            (stage_load && !(candidate_split && !split_lo_staged))) begin
-          drain_id <= sq_add(drain_id, 3'd1);
-        end
-      end
-    end
-  end
-
-  function automatic xlen_t lane_bits(logic [7:0] lanes);
-    xlen_t bits;
-    for (int b = 0; b < 8; b++) bits[b*8+:8] = {8{lanes[b]}};
-    return bits;
-  endfunction
-
-  assign store_valid    = send.valid;
-  assign store_paddr    = send.dw;
-  assign store_data     = send.data;
-  assign store_mask     = send.lanes;
-  assign store_uncached = send.io;
-  assign store_id       = send.first;
 
   // landing
   logic [SQ_DEPTH-1:0] lands;
@@ -482,8 +379,8 @@ module dgf_lsu_sq
   logic [SQ_DEPTH-1:0] report_pick;
   sq_idx_t report_index;
 
-  assign report_pick  = lowest_one((sta_report | std_report) & valid & ~stale);
-  assign report_index = encode(report_pick);
+  assign report_pick  = sq_lowest_one((sta_report | std_report) & valid & ~stale);
+  assign report_index = sq_encode(report_pick);
   assign report_valid = |report_pick;
   assign report_rob   = rob[report_index];
   assign report_part  = sta_report[report_index] ? UOP_STA : UOP_STD;
@@ -493,22 +390,25 @@ module dgf_lsu_sq
   logic [SQ_DEPTH-1:0] retry_pick;
   sq_idx_t retry_index;
 
+  // The D update reads the page tables through the D-cache, so older stores drain first. The
+  // store at the ROB head is then the head of this queue, and only that entry is compared.
+  logic drained_at_head;
+
+  assign drained_at_head = head_valid && (head == rob[head_id.idx]);
+
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
-      logic at_head;
-      at_head = head_valid && (head == rob[e]);
       case (sta_wait[e])
         STA_TLB:   retry_ready[e] = !walk_pending;
         STA_ORDER: retry_ready[e] = order_free[e];
-        // the d update reads the page tables through the d-cache, so older stores drain first
-        STA_DIRTY: retry_ready[e] = at_head && (head_id.idx == sq_idx_t'(e));
+        STA_DIRTY: retry_ready[e] = drained_at_head && (head_id.idx == sq_idx_t'(e));
         STA_SPLIT: retry_ready[e] = page_held[e] || upper_room(sq_idx_t'(e));
         default:   retry_ready[e] = 1'b0;
       endcase
       retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e] && !stale[e];
     end
-    retry_pick  = lowest_one(retry_ready);
-    retry_index = encode(retry_pick);
+    retry_pick  = sq_lowest_one(retry_ready);
+    retry_index = sq_encode(retry_pick);
   end
 
   // one read port serves retries and the atomic at the head
@@ -648,7 +548,7 @@ module dgf_lsu_sq
         if (fixup_now && fixup_pick[e]) fixup[e] <= 1'b0;
 
         // drain
-        if (candidate_merge && (stage.first == sq_idx_t'(e))) merged_next[e] <= 1'b1;
+        if (candidate_merge && (merge_first == sq_idx_t'(e))) merged_next[e] <= 1'b1;
         if (lands[e]) landed[e] <= 1'b1;
         if (store_done && (store_done_id == sq_idx_t'(e)) && is_split[e]) half_landed[e] <= 1'b1;
 
@@ -717,12 +617,12 @@ module dgf_lsu_sq
     else restore_pending <= restore_pending & ~restore_pick & ~allocated;
   end
 
-  assign restore_pick = lowest_one(restore_pending);
-  assign restore_index = encode(restore_pick);
+  assign restore_pick = sq_lowest_one(restore_pending);
+  assign restore_index = sq_encode(restore_pick);
   assign restore_set = set_id[restore_index];
   assign restore_sq = pred[restore_index];
   assign restore_valid = (|restore_pick) && !flush && !kill_valid && valid[restore_sq.idx] &&
-      !addr_valid[restore_sq.idx] && (entry_id(
+      !addr_valid[restore_sq.idx] && (sq_entry_id(
       restore_sq.idx, head_id
   ) == restore_sq);
 
@@ -731,9 +631,9 @@ module dgf_lsu_sq
     logic [SQ_DEPTH-1:0] unknown;
     logic [SQ_DEPTH-1:0] first;
     unknown = valid & ~addr_valid & ~stale;
-    first   = first_from(unknown, head_id.idx);
+    first   = sq_first_from(unknown, head_id.idx);
     if (!rst_n) frontier <= '0;
-    else if (|unknown) frontier <= entry_id(encode(first), head_id);
+    else if (|unknown) frontier <= sq_entry_id(sq_encode(first), head_id);
     else frontier <= (flush || kill_valid) ? tail_next : tail_id;
   end
 
@@ -784,50 +684,21 @@ module dgf_lsu_sq
     addr[drain_id.idx][PAGE_OFFSET_W-1:3] + 1'b1
   };
 
-  // forwarding, DC2: the youngest older store of each lane
-  logic [SQ_DEPTH-1:0] below;
-
-  always_comb begin
-    for (int e = 0; e < SQ_DEPTH; e++) below[e] = (e < int'(forward_sq));
-  end
-
-  always_comb begin
-    logic [7:0] std_lanes;
-    logic [7:0] atomic_lanes;
-    logic [SQ_DEPTH-1:0][7:0] select;
-    sq_idx_t std_index;
-    sq_idx_t atomic_index;
-    std_lanes    = '0;
-    atomic_lanes = '0;
-    std_index    = '0;
-    atomic_index = '0;
-    forward_data = '0;
-    for (int b = 0; b < 8; b++) begin
-      logic [SQ_DEPTH-1:0] lane;
-      logic [SQ_DEPTH-1:0] pick;
-      for (int e = 0; e < SQ_DEPTH; e++) lane[e] = forward_match[e][b];
-      pick = (|(lane & below)) ? highest_one(lane & below) : highest_one(lane & ~below);
-      for (int e = 0; e < SQ_DEPTH; e++) select[e][b] = pick[e];
-      forward_lanes[b] = |lane;
-      for (int e = 0; e < SQ_DEPTH; e++) begin
-        if (pick[e]) begin
-          forward_data[b*8+:8] = forward_data[b*8+:8] | data[e][b*8+:8];
-        end
-      end
-      atomic_lanes[b] = |(pick & is_atomic);
-      std_lanes[b]    = |(pick & ~(data_valid & ~fixup));
-    end
-    for (int b = 7; b >= 0; b--) begin
-      logic [SQ_DEPTH-1:0] column;
-      for (int e = 0; e < SQ_DEPTH; e++) column[e] = select[e][b];
-      if (std_lanes[b]) std_index = encode(column);
-      if (atomic_lanes[b]) atomic_index = encode(column);
-    end
-    forward_std       = |std_lanes;
-    forward_std_sq    = entry_id(std_index, head_id);
-    forward_atomic    = |atomic_lanes;
-    forward_atomic_sq = entry_id(atomic_index, head_id);
-  end
+  // forwarding, DC2
+  dgf_lsu_forward u_forward (
+      .match       (forward_match),
+      .load_sq     (forward_sq),
+      .data        (data),
+      .atomic_entry(is_atomic),
+      .data_missing(~(data_valid & ~fixup)),
+      .head        (head_id),
+      .lanes       (forward_lanes),
+      .value       (forward_data),
+      .data_wait   (forward_std),
+      .data_wait_sq(forward_std_sq),
+      .atomic      (forward_atomic),
+      .atomic_sq   (forward_atomic_sq)
+  );
 
   // trace of the writes committed in each slot
   always_comb begin

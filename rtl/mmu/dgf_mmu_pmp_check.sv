@@ -9,9 +9,9 @@ module dgf_mmu_pmp_check
 ) (
     input pmp_rule_t [NUM_PMP-1:0] rules,
 
-    // an aligned region of pages: base and level
+    // an aligned region of pages: base, and its pages less one as a mask
     input logic [PAGE_W-1:0] base,
-    input logic [       1:0] level,
+    input logic [PAGE_W-1:0] mask,
     input logic              machine,
 
     output logic r,
@@ -27,13 +27,11 @@ module dgf_mmu_pmp_check
   localparam logic [BOUND_W-1:0] Main1Low = BOUND_W'(MAIN1_BASE >> PAGE_OFFSET_W);
   localparam logic [BOUND_W-1:0] Main1High = BOUND_W'((MAIN1_BASE + MAIN1_SIZE) >> PAGE_OFFSET_W);
 
-  logic [ PAGE_W-1:0] mask;
   logic [BOUND_W-1:0] low;
   logic [BOUND_W-1:0] last;
 
   // The region ends below a bound exactly when its last page lies below it, which keeps an adder
   // off the path through the rule compares.
-  assign mask = level_mask(level);
   assign low  = {1'b0, base & ~mask};
   assign last = {1'b0, base | mask};
 

@@ -105,6 +105,8 @@ module dgf_mmu_walker
   // pmp query
   logic [PAGE_W-1:0] query_base;
   logic [1:0] query_level;
+  // pages of the region less one, kept beside the level so the checker starts from a register
+  logic [PAGE_W-1:0] query_mask;
   logic query_machine;
   logic second_pass;
 
@@ -128,7 +130,7 @@ module dgf_mmu_walker
   ) u_check (
       .rules  (rules),
       .base   (query_base),
-      .level  (query_level),
+      .mask   (query_mask),
       .machine(query_machine),
       .r      (pmp_r),
       .w      (pmp_w),
@@ -331,11 +333,13 @@ module dgf_mmu_walker
           // identity: try one 2 MiB entry first
           query_base    <= vpn[PAGE_W-1:0] & ~level_mask(2'd1);
           query_level   <= 2'd1;
+          query_mask    <= level_mask(2'd1);
           query_machine <= (priv == PRIV_M);
         end else begin
           page_fault    <= sv39_bad;
           query_base    <= cached ? cached_table : satp_ppn[PAGE_W-1:0];
           query_level   <= 2'd0;
+          query_mask    <= '0;
           query_machine <= 1'b0;
         end
       end
@@ -363,6 +367,7 @@ module dgf_mmu_walker
           table_ppn   <= pte_ppn;
           query_base  <= pte_ppn[PAGE_W-1:0];
           query_level <= 2'd0;
+          query_mask  <= '0;
         end else if (!leaf_allowed || leaf_misaligned) begin
           page_fault <= 1'b1;
         end else if (!adue && (needs_a || needs_d)) begin
@@ -389,14 +394,16 @@ module dgf_mmu_walker
         entry.d        <= pte_d;
         query_base     <= pte_ppn[PAGE_W-1:0];
         query_level    <= level;
+        query_mask     <= level_mask(level);
         query_machine  <= 1'b0;
       end
       LEAF_CHECK: begin
         if (!pmp_uniform && (query_level != 2'd0)) begin
           // not one permission across the superpage: fill the one page
           second_pass <= 1'b1;
-          query_base  <= query_base | (vpn[PAGE_W-1:0] & level_mask(query_level));
+          query_base  <= query_base | (vpn[PAGE_W-1:0] & query_mask);
           query_level <= 2'd0;
+          query_mask  <= '0;
         end else begin
           entry.ppn   <= query_base;
           entry.level <= query_level;
