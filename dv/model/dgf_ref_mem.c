@@ -183,14 +183,25 @@ static int effective_priv(ref_hart_t *h, int access) {
   return h->priv;
 }
 
-/* virtual to physical; the caller checks pma and pmp of the result */
+/* a/d bits that a leaf pte still needs */
+typedef struct {
+  uint64_t pte_addr;
+  uint64_t bits;
+} pte_update_t;
+
+/*
+ * Virtual to physical; the caller checks pma and pmp of the result. The a/d
+ * update is only recorded, so that an access split over two pages sets the
+ * bits of neither page until both parts have passed every check.
+ */
 static int translate(ref_hart_t *h, uint64_t va, int access, uint64_t *pa,
-                     ref_trap_t *t) {
+                     pte_update_t *update, ref_trap_t *t) {
   int priv = effective_priv(h, access);
   uint64_t mode = h->satp >> 60;
   int levels, va_bits;
   uint64_t ppn;
 
+  update->bits = 0;
   if (priv == PRV_M || mode == 0) {
     if (va >= REF_PA_LIMIT) return fail(t, access_fault(access), va);
     *pa = va;
@@ -242,12 +253,13 @@ static int translate(ref_hart_t *h, uint64_t va, int access, uint64_t *pa,
 
       if (leaf_ppn & low_mask) return fail(t, page_fault(access), va);
 
-      /* hardware a/d update, written as one atomic pte store */
+      /* hardware a/d update */
       if ((pte & needed) != needed) {
         if (!(h->menvcfg & MENVCFG_ADUE)) return fail(t, page_fault(access), va);
         if (!pmp_ok(h, pte_addr, 8, ACC_STORE, PRV_S))
           return fail(t, access_fault(access), va);
-        ref_phys_write(h, pte_addr, 8, pte | needed);
+        update->pte_addr = pte_addr;
+        update->bits = needed;
       }
 
       *pa = ((leaf_ppn & ~low_mask) << 12) |
@@ -259,11 +271,18 @@ static int translate(ref_hart_t *h, uint64_t va, int access, uint64_t *pa,
   return fail(t, page_fault(access), va);
 }
 
+/* written as one atomic pte store, once the whole access has passed */
+static void apply_update(ref_hart_t *h, const pte_update_t *update) {
+  if (update->bits)
+    ref_phys_write(h, update->pte_addr, 8,
+                   ref_phys_read(h, update->pte_addr, 8) | update->bits);
+}
+
 /* translate one part of an access that stays inside a page and check it */
 static int check_part(ref_hart_t *h, uint64_t va, int size, int access,
                       int misaligned, int atomic, uint64_t *pa,
-                      ref_trap_t *t) {
-  if (translate(h, va, access, pa, t)) return -1;
+                      pte_update_t *update, ref_trap_t *t) {
+  if (translate(h, va, access, pa, update, t)) return -1;
   if (*pa + size > REF_PA_LIMIT) return fail(t, access_fault(access), va);
   if (!pmp_ok(h, *pa, size, access, effective_priv(h, access)))
     return fail(t, access_fault(access), va);
@@ -274,23 +293,28 @@ static int check_part(ref_hart_t *h, uint64_t va, int size, int access,
 
 int ref_fetch16(ref_hart_t *h, uint64_t va, uint16_t *parcel, ref_trap_t *t) {
   uint64_t pa;
-  if (check_part(h, va, 2, ACC_FETCH, 0, 0, &pa, t)) return -1;
+  pte_update_t update;
+  if (check_part(h, va, 2, ACC_FETCH, 0, 0, &pa, &update, t)) return -1;
+  apply_update(h, &update);
   *parcel = (uint16_t)ref_phys_read(h, pa, 2);
   return 0;
 }
 
 /*
  * A misaligned access in main memory is split at the page boundary and each
- * part is translated and checked. When a part faults, the whole access takes
- * the fault and xtval holds the lowest address of the faulting part: the
- * access address for the first part, the first byte of the next page for the
- * second.
+ * part is translated and checked. The second part's address is the full
+ * 64-bit sum, so it is checked against the canonical range of the mode on
+ * its own and may wrap to zero. When a part faults, the whole access takes
+ * the fault, no pte is updated, and xtval holds the lowest address of the
+ * faulting part: the access address for the first part, the first byte of
+ * the next page for the second.
  */
 static int access_split(ref_hart_t *h, uint64_t va, int size, int access,
                         int atomic, uint64_t pa[2], int part_size[2],
                         ref_trap_t *t) {
   int misaligned = (va & (uint64_t)(size - 1)) != 0;
   uint64_t offset = va & (PAGE_SIZE - 1);
+  pte_update_t update[2] = {{0, 0}, {0, 0}};
 
   if (misaligned && atomic) {
     uint64_t cause = access == ACC_LOAD ? CAUSE_LOAD_MISALIGNED
@@ -303,12 +327,15 @@ static int access_split(ref_hart_t *h, uint64_t va, int size, int access,
     part_size[0] = (int)(PAGE_SIZE - offset);
     part_size[1] = size - part_size[0];
   }
-  if (check_part(h, va, part_size[0], access, misaligned, atomic, &pa[0], t))
+  if (check_part(h, va, part_size[0], access, misaligned, atomic, &pa[0],
+                 &update[0], t))
     return -1;
   if (part_size[1] &&
       check_part(h, va + (uint64_t)part_size[0], part_size[1], access,
-                 misaligned, atomic, &pa[1], t))
+                 misaligned, atomic, &pa[1], &update[1], t))
     return -1;
+  apply_update(h, &update[0]);
+  apply_update(h, &update[1]);
   return 0;
 }
 

@@ -19,14 +19,15 @@ MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/%.o,$(MODEL_LIB_SOUR
 MODEL_LIB := $(MODEL_BUILD)/libdgf_ref.a
 MODEL_RUNNER := $(MODEL_BUILD)/dgf_ref_run
 MODEL_FP_TEST := $(MODEL_BUILD)/dgf_fp_test
+MODEL_SPLIT_TEST := $(MODEL_BUILD)/dgf_split_test
 
 MODEL_TEST_SOURCES := $(wildcard $(MODEL_TEST_DIR)/*.S)
 MODEL_TEST_ELFS := $(patsubst $(MODEL_TEST_DIR)/%.S,build/tests/model/%.elf,$(MODEL_TEST_SOURCES))
 MODEL_TEST_ARCH := -march=rv64gc_zba_zbb -mabi=lp64d -nostdlib -nostartfiles
 
-.PHONY: refmodel model-tests refcheck fpcheck
+.PHONY: refmodel model-tests refcheck fpcheck splitcheck
 
-refmodel: $(MODEL_LIB) $(MODEL_RUNNER) $(MODEL_FP_TEST)
+refmodel: $(MODEL_LIB) $(MODEL_RUNNER) $(MODEL_FP_TEST) $(MODEL_SPLIT_TEST)
 
 $(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.c $(MODEL_HEADERS)
 	@mkdir -p $(@D)
@@ -42,6 +43,9 @@ $(MODEL_RUNNER): $(MODEL_DIR)/dgf_ref_run.c $(MODEL_LIB)
 $(MODEL_FP_TEST): $(MODEL_DIR)/dgf_fp_test.c $(MODEL_BUILD)/dgf_ref_fp.o
 	$(MODEL_CC) $(MODEL_CFLAGS) $^ -lm -o $@
 
+$(MODEL_SPLIT_TEST): $(MODEL_DIR)/dgf_split_test.c $(MODEL_LIB)
+	$(MODEL_CC) $(MODEL_CFLAGS) $< $(MODEL_LIB) -lm -o $@
+
 build/tests/model/%.elf: $(MODEL_TEST_DIR)/%.S $(MODEL_TEST_DIR)/model.ld $(MODEL_TEST_DIR)/model_test.h
 	@mkdir -p $(@D)
 	$(RISCV_PREFIX)gcc $(MODEL_TEST_ARCH) -T $(MODEL_TEST_DIR)/model.ld $< -o $@
@@ -54,12 +58,19 @@ refcheck: $(MODEL_RUNNER) model-tests $(filter %.elf,$(REFCHECK_ELFS))
 fpcheck: $(MODEL_FP_TEST)
 	$(PYTHON) dv/scripts/fpcheck.py $(MODEL_FP_TEST)
 
+# split accesses, which Spike cannot run
+splitcheck: $(MODEL_SPLIT_TEST)
+	$(MODEL_SPLIT_TEST)
+
 # the model's own checks run with the test suite
 TESTS += refcheck fpcheck
 TEST_CMD_refcheck = $(MAKE) --no-print-directory refcheck
 # every program twice, in Spike and in the model, with the rest of the suite beside it
 TEST_TIMEOUT_refcheck := 1200
 TEST_CMD_fpcheck = $(MAKE) --no-print-directory fpcheck
+TESTS += splitcheck
+TEST_CMD_splitcheck = $(MAKE) --no-print-directory splitcheck
+TEST_PASS_PATTERN_splitcheck := ^[1-9][0-9]* passed, 0 failed
 TEST_PASS_PATTERN_refcheck := ^[1-9][0-9]* passed, 0 failed
 TEST_PASS_PATTERN_fpcheck := ^[1-9][0-9]* passed, 0 failed
 
