@@ -145,7 +145,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
-- The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
+- The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting (core_lsu_split_canon_s_sv48 and core_lsu_split_canon_u_sv48 fail in `make test`). The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page (core_lsu_split_dirty fails).
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
