@@ -69,6 +69,7 @@ TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 # split accesses across canonical boundaries and pages with D clear
 TESTS_CORE_ONLY += lsu_split_canon_s_sv39 lsu_split_canon_s_sv48 \
   lsu_split_canon_u_sv39 lsu_split_canon_u_sv48 lsu_split_dirty
+TESTS_CORE_ONLY += lsu_split_buffers lsu_split_pages
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
