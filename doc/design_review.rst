@@ -136,6 +136,32 @@ Findings
        gates that block's array reads.
      - Array-enable check in the front-end test, synthesis timing of the
        fetch unit
+   * - DR-16
+     - Under Sv48, ``sd`` to ``0x0000_7FFF_FFFF_FFFC``. The upper half's
+       address formed in 48 bits reads as ``0xFFFF_8000_0000_0000``,
+       which is canonical, so four bytes land in a kernel page.
+     - high
+     - The upper page's address is formed in 64 bits and range-checked.
+       Out of range, it is a fault of the upper half. The wrap from the
+       top of the address space to page 0 is legal.
+     - ``dv/tests/cases/directed/lsu_split_canon_s_sv39.S``,
+       ``lsu_split_canon_s_sv48.S``, ``lsu_split_canon_u_sv39.S`` and
+       ``lsu_split_canon_u_sv48.S``, loads and stores across each
+       canonical boundary and from the top of the address space to page
+       0; ``dv/model/dgf_split_test.c`` (``make splitcheck``)
+   * - DR-21
+     - A crossing ``sd`` with both TLB entries writable and D clear,
+       where the upper page's PTE lost W in memory without
+       ``sfence.vma``. The D update succeeds on the lower page and fails
+       on the upper one, and the store faults with the lower D bit set.
+     - medium
+     - Both pages are checked before either D bit is written, with the
+       store queue drained. The upper PTE is read again before the lower
+       D bit is set.
+     - ``dv/tests/cases/directed/lsu_split_dirty.S``, crossing stores
+       whose lower or upper half faults and whose upper or lower PTE lost
+       W without ``sfence.vma``, which must leave both D bits clear;
+       ``dv/model/dgf_split_test.c`` (``make splitcheck``)
 
 Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
 the AXI interconnect, a back-end redirect starts P0 and F1 together, the
@@ -230,7 +256,7 @@ Split stores
 ------------
 
 The Murphi model of split stores (``model/dgf_lsu_split.m``) checks a
-split of misaligned accesses in the LD and ST pipes and found four
+split of misaligned accesses in the LD and ST pipes and found six
 cases. Each is a counterexample of the model
 with the rule below removed.
 
@@ -268,3 +294,19 @@ with the rule below removed.
      - high
      - A split load has read its lower doubleword from its LO pass on.
      - ``tb_lsu`` (``lsu_misaligned``); split-store model
+   * - A younger split load keeps its LO half in the last free split
+       buffer and waits for a store's data, which comes from the oldest
+       load. The oldest load finds no buffer, and nothing completes.
+     - high
+     - A load takes the last free buffer only when it is the oldest load
+       not yet complete or that load holds a buffer.
+     - ``dv/tests/cases/directed/lsu_split_buffers.S``; split-store model
+       (two split loads)
+   * - A younger split store takes the last free upper-page register and
+       holds it until its HI write lands, after the older store commits.
+       The older store never makes its HI pass.
+     - high
+     - A store takes the last free register only when it is the oldest
+       store whose address is unknown.
+     - ``dv/tests/cases/directed/lsu_split_pages.S``; split-store model
+       (two split stores)

@@ -980,6 +980,17 @@ store may name an older one. A mispredict may squash any instruction but
 the oldest, with everything younger, and an interrupt may flush the whole
 window. Sizes are a three-entry ROB and a two-entry store queue.
 
+Two further programs make split accesses compete for their resources. In
+the first, a load, a plain store and a load run in a loop, both loads are
+split, and the store's data may come from the older load. In the second,
+two split stores and a load run in a loop, and the load reads one
+doubleword. The model holds one split buffer and one upper-page register,
+which stand for the last free one of each. A first pass that finds no
+buffer for its load keeps nothing and is offered again only when a buffer
+is free for it, and a HI pass that finds no register keeps nothing. The
+upper-page register is modelled in every program, and it is held from the
+HI pass until the HI write lands or the store is killed.
+
 The passes follow the rules above. Each half has its own state in the
 queue entry (pending, done or faulted), which a stop of the other half
 leaves alone. A split load makes its LO pass and then its HI pass, and a
@@ -995,9 +1006,11 @@ drain writes LO and then HI.
 
 The model runs twice. The data run lets every DTLB lookup hit, and its
 stores write marked values. The progress run is cut down to finish within
-five minutes: it writes no marked value, has no interrupts, places the
+five minutes: it writes no marked value, places the
 split store before the plain one, and lets the predictor name nothing, so
-waits on named stores are checked in the data run alone. It models a DTLB
+waits on named stores are checked in the data run alone. An interrupt may
+flush the window in both runs. The competing loads run as a progress run,
+and the competing stores as a data run and a progress run. It models a DTLB
 of one entry with one miss register. The two pages of a
 split access then evict each other, and other traffic may evict the entry
 at any time unless it holds the answer kept for the oldest access. A half
@@ -1020,7 +1033,9 @@ The model checks that:
   can keep the other from finishing,
 * in every state the in-flight instructions can finish without a new
   dispatch, a mispredict or an interrupt, so no load waits for ever (a
-  load named on a faulting store is released by the trap).
+  load named on a faulting store is released by the trap). A pass that
+  would keep nothing for want of a buffer or a register does not count,
+  and a committed store can always drain.
 
 LSU pipeline model
 ~~~~~~~~~~~~~~~~~~
@@ -1078,23 +1093,44 @@ Results
      - 26
      - no error
    * - Split accesses, data
-     - 1 load, 1 store, 1 split store, 2 doublewords
-     - 901,656
-     - 65
+     - 1 load, 1 store, 1 split store, 2 doublewords, 1 buffer, 1
+       register
+     - 846,040
+     - 180
      - no error
    * - Split accesses, progress
      - the same, cut down as stated, with a DTLB of one entry
-     - 852,330
-     - 98
+     - 842,742
+     - 211
+     - no error
+   * - Split loads, progress
+     - 2 split loads, 1 store, otherwise as the progress run
+     - 600,778
+     - 192
+     - no error
+   * - Split stores, data
+     - 2 split stores, 1 load of one doubleword
+     - 138,332
+     - 37
+     - no error
+   * - Split stores, progress
+     - the same, as the progress run
+     - 124,364
+     - 30
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
-included, and on two threads for the ordering and split-store models. Each of
-the ordering model's five rules, removed alone, gives an error after at
-most 136,373 states (16 s). Each of the split-store model's five data rules,
-removed alone, gives an error in the data run after at most 82,032 states
-(3 s), and each of its two progress rules in the progress run after at
-most 263,650 states (16 s).
+included, and on two threads for the ordering and split-store models. The
+split-store runs come from ``make model`` on a machine with a load average
+of about 160, so their times are several times those of an idle machine.
+Each of the ordering model's five rules, removed alone, gives an error
+after at most 136,373 states (16 s). Each of the split-store model's five
+data rules, removed alone, gives an error in the data run after at most
+81,927 states (17 s), and each of its two progress rules in the progress
+run after at most 270,452 states (22 s) (``make model-variants``). Without
+``SPLIT_BUFFER_FOR_OLDEST`` the split-load run fails after 1,020 states,
+and without ``PAGE_REGISTER_FOR_FRONTIER`` the split-store data run after
+10,868 states.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,13 +1158,18 @@ instructions, because the progress check already refuses a wait that
 needs a later instruction to end. It does not check that a trained pair
 stops violating after a clear of the ID table, nor any interval.
 
-The split-store model has one load and one split store, so two split loads never
-compete for the split buffers and two split stores never compete for the
-upper-page registers. It leaves out a split store inside one page (one
-pass), a D bit needed by the LO half, an access whose two pages both
-fault and the order in which their faults are reported, the second miss
-register of the DTLB, byte masks within a doubleword, and the drain
-pipeline and merging.
+The split-store model holds one split buffer and one upper-page register,
+which stand for the last free one of each. A younger access therefore
+never takes one while two are free, and a load never takes the last
+buffer while the oldest load holds another. Its competing loads are
+always split and never fault, and the load beside the competing stores
+is never split. It leaves out a split store inside one page (one pass), a
+D bit needed by the LO half, the order of the D-bit updates of a store
+across a page, the range check of the upper page, an access whose two
+pages both fault and the order in which their faults are reported, the
+second miss register of the DTLB, byte masks within a doubleword, and the
+drain pipeline and merging. The range check and the D bits are checked
+by the reference model and the programs below.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
@@ -1226,6 +1267,22 @@ Decisions made while modelling
      - Yes. Without it, other traffic evicts the translation of the oldest
        access's half before its retry, as often as it likes
        (``DTLB_KEEP_OLDEST``).
+   * - May a younger split load take the last free split buffer?
+     - Only while the oldest load not yet complete holds a buffer. The
+       model found a younger split load that keeps its LO half in the
+       last buffer and waits for the data of a store, which comes from
+       the oldest load. The oldest load's first pass then finds no buffer
+       and nothing completes (``SPLIT_BUFFER_FOR_OLDEST``).
+   * - May a younger split store take the last free upper-page register?
+     - Only when it is the frontier. The model found a younger split store
+       that takes the last register in its HI pass and holds it until its
+       HI write lands, which needs the older store to commit first. The
+       older store then never makes its HI pass
+       (``PAGE_REGISTER_FOR_FRONTIER``).
+   * - Can a store at the head wait for the drain alone?
+     - Yes. A register held by a committed store is freed only when its HI
+       write lands, so the progress check counts a committed store that
+       can drain as progress.
 
 Clearing ``VISIBLE_UNTIL_LANDING``, which hides a store from the search
 once its drain has started, produces no error at the checked sizes. The
@@ -1367,6 +1424,18 @@ model's comparison passes and the stated AXI order holds.
        share the DTLB with the other accesses of the stream, under DTLB
        flushes and walks of 1 to 6 cycles. No run goes 3,000 cycles
        without a commit.
+   * - ``dv/tests/cases/directed/lsu_split_buffers.S``
+     - ``SPLIT_BUFFER_FOR_OLDEST``
+     - The oldest load is split with its address behind two divides, a
+       store of its result follows, and then five split loads whose upper
+       doubleword is the stored one. Each keeps its LO half and waits for
+       the store's data. Every load completes with the right bytes.
+   * - ``dv/tests/cases/directed/lsu_split_pages.S``
+     - ``PAGE_REGISTER_FOR_FRONTIER``
+     - A store across a page with its address behind two divides, then
+       three stores across other pages with their addresses ready, in 7
+       rounds at each offset. Every store completes and the bytes around
+       each boundary are right.
    * - ``dv/tests/cases/directed/lsu_miss_evicted_before_replay.S``
      - refill wake
      - A load miss to line A while nine other lines of A's set are loaded
@@ -1406,6 +1475,27 @@ Further programs check ordering cases that no model covers:
        written on either page, the cause is a store page fault, and
        ``mtval`` holds the first byte of the second page, or the store's
        address when the first half faults.
+   * - ``dv/tests/cases/directed/lsu_split_canon_s_sv39.S``,
+       ``lsu_split_canon_s_sv48.S``, ``lsu_split_canon_u_sv39.S``,
+       ``lsu_split_canon_u_sv48.S``
+     - Loads and stores of 2, 4 and 8 bytes (also ``fsd`` and ``fld``) in
+       S-mode and U-mode under Sv39 and Sv48 across the top of the lower
+       half, into the bottom of the upper half and from the top of the
+       address space to page 0, each behind two divides. The pages on
+       both sides of each boundary are mapped, and each is the other's
+       image when an address is cut to the width of the mode. A crossing
+       out of the lower half takes a page fault with ``mtval`` at the
+       first byte past it, a crossing into the upper half one with its own
+       address, and no byte changes. The wrap to page 0 completes, and no
+       faulting access sets the A bit of the top page or of page 0.
+   * - ``dv/tests/cases/directed/lsu_split_dirty.S``
+     - Doubleword stores across a page in S-mode under Sv39, with the D
+       bit of both pages clear: both pages writable, the lower page
+       read-only, the upper page read-only or invalid, and both pages
+       loaded first so that the TLB holds them writable before W of the
+       upper or the lower leaf PTE is cleared in memory without
+       ``sfence.vma``. A store that faults leaves both D bits clear and
+       every byte unchanged, and one that completes sets both.
    * - ``dv/tests/cases/directed/lsu_split_cross.S``
      - Every size and offset of integer and FP loads and stores across a
        doubleword, a line and a page, each behind two divides.

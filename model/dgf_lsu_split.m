@@ -10,17 +10,29 @@
 --
 -- The model is checked twice. For data, every lookup hits and stores write
 -- marked values. For progress, stores write no marked value, the split
--- store comes first, the predictor names nothing and nothing interrupts.
+-- store comes first and the predictor names nothing.
 -- The DTLB then has one entry and one miss register, so the pages of the
 -- two halves evict each other, and other traffic may evict the entry at any
 -- time unless it is kept for the oldest access. Plain accesses hit. A miss
 -- puts the oldest access to sleep until the next walk answer.
+--
+-- MIX chooses the program. Mix 0 is the loop above. Mix 1 is a load, a
+-- plain store and a load, where both loads may be split and the store's
+-- data may come from the older load, so two split loads compete for the
+-- split buffers. Mix 2 is two split stores and a load, so two split stores
+-- compete for the upper-page registers. One buffer and one register stand
+-- for the last free one of each, which only the oldest access may take.
+-- To stay small, the loads of mix 1 are always split and never fault, and
+-- the load of mix 2 is never split.
 
 const
   PROG: 3;
   ROB_SIZE: 3;
   SQ_SIZE: 2;
   PROGRESS: false;
+  MIX: 0;
+  BUFFERS: 1;
+  REGISTERS: 1;
 
   -- each half of the oldest access needs at most three lookups (one behind
   -- a younger walk, one that walks, one that hits), and its one d-cache
@@ -35,6 +47,8 @@ const
   SPLIT_KEEP_HALF_RESULT: true;
   SPLIT_KEEP_HI_FAULT: true;
   DTLB_KEEP_OLDEST: true;
+  SPLIT_BUFFER_FOR_OLDEST: true;
+  PAGE_REGISTER_FOR_FRONTIER: true;
 
 type
   Pc: 0..PROG-1;
@@ -65,9 +79,13 @@ type
     marked: boolean;
     wait: SlotOpt;
     named: SlotOpt;
+    -- a split buffer is held, or a first pass found none
+    holds: boolean;
+    no_buffer: boolean;
     -- store fields
     slot: SqIdx;
     pred: SlotOpt;
+    after_load: boolean;
   end;
 
   SqEntry: record
@@ -82,6 +100,7 @@ type
     data_valid: boolean;
     data: Value;
     lo_landed: boolean;
+    page_held: boolean;
   end;
 
   Core: record
@@ -112,12 +131,22 @@ var
 
 function is_split(p: Pc): boolean;
 begin
-  return p = s.split_pc;
+  if MIX = 0 then
+    return p = s.split_pc;
+  elsif MIX = 1 then
+    return false;
+  else
+    return p != 2;
+  endif;
 end;
 
 function is_store(p: Pc): boolean;
 begin
-  return p != 2;
+  if MIX = 1 then
+    return p = 1;
+  else
+    return p != 2;
+  endif;
 end;
 
 function slot_of(var x: Core; n: SqCount): SqIdx;
@@ -264,6 +293,102 @@ begin
   endif;
 end;
 
+-- split buffers and upper-page registers in use
+
+function buffers_free(var x: Core): 0..BUFFERS;
+var c: 0..BUFFERS;
+begin
+  c := BUFFERS;
+  for i: RobIdx do
+    if i < x.rob_count then
+      if !x.rob[i].store & x.rob[i].issued then
+        if x.rob[i].holds then
+          c := c - 1;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return c;
+end;
+
+function registers_free(var x: Core): 0..REGISTERS;
+var c: 0..REGISTERS;
+begin
+  c := REGISTERS;
+  for k: SqIdx do
+    if !isundefined(x.sq[k].split) then
+      if x.sq[k].split & x.sq[k].page_held then
+        c := c - 1;
+      endif;
+    endif;
+  endfor;
+  return c;
+end;
+
+-- the oldest load not yet complete, or ROB_SIZE
+function oldest_load(var x: Core): 0..ROB_SIZE;
+var r: 0..ROB_SIZE;
+begin
+  r := ROB_SIZE;
+  for i: RobIdx do
+    if i < x.rob_count & r = ROB_SIZE then
+      if !x.rob[i].store & !load_done(x.rob[i]) then
+        r := i;
+      endif;
+    endif;
+  endfor;
+  return r;
+end;
+
+-- the oldest store whose address is unknown (the frontier), or ROB_SIZE
+function frontier(var x: Core): 0..ROB_SIZE;
+var r: 0..ROB_SIZE;
+begin
+  r := ROB_SIZE;
+  for i: RobIdx do
+    if i < x.rob_count & r = ROB_SIZE then
+      if x.rob[i].store & !x.sq[x.rob[i].slot].addr_valid then
+        r := i;
+      endif;
+    endif;
+  endfor;
+  return r;
+end;
+
+-- a first pass of load j may keep its half: two buffers free, or one and
+-- j is the oldest load not yet complete, or that load holds one
+function buffer_for(var x: Core; j: RobIdx): boolean;
+var o: 0..ROB_SIZE;
+begin
+  o := oldest_load(x);
+  if buffers_free(x) = 0 then
+    return false;
+  elsif buffers_free(x) >= 2 | !SPLIT_BUFFER_FOR_OLDEST | o = j then
+    return true;
+  elsif o = ROB_SIZE then
+    return false;
+  else
+    return x.rob[o].holds;
+  endif;
+end;
+
+-- the HI pass of store j may take a register: both free, or one and j is
+-- the frontier
+function register_for(var x: Core; j: RobIdx): boolean;
+begin
+  return registers_free(x) >= 2 |
+         (registers_free(x) = 1 & (!PAGE_REGISTER_FOR_FRONTIER | frontier(x) = j));
+end;
+
+-- the store's data comes from every older load
+function data_ready(var x: Core; j: RobIdx): boolean;
+begin
+  return !x.rob[j].after_load |
+         forall i: RobIdx do
+           i >= j | x.rob[i].store | load_done(x.rob[i])
+         endforall;
+end;
+
 -- the address becomes known: search younger loads
 procedure address_known(var x: Core; j: RobIdx; lo_only: boolean);
 var k: SqIdx;
@@ -400,12 +525,25 @@ begin
   k := x.rob[j].slot;
   return x.sq[k].split & !both_decided(x.sq[k].half) & x.rob[j].pred = SQ_SIZE &
          (store_half(x.sq[k]) = 0 | !x.sq[k].needs_head | j = 0) &
+         (store_half(x.sq[k]) = 0 | x.sq[k].page_held | registers_free(x) > 0) &
          !(j = 0 & x.head_asleep);
+end;
+
+-- a pass that keeps its result, for the progress check
+function can_sta_half_keep(var x: Core; j: RobIdx): boolean;
+var k: SqIdx;
+begin
+  if !can_sta_half(x, j) then
+    return false;
+  endif;
+  k := x.rob[j].slot;
+  return store_half(x.sq[k]) = 0 | x.sq[k].page_held | register_for(x, j);
 end;
 
 function can_std(var x: Core; j: RobIdx): boolean;
 begin
-  return j < x.rob_count & x.rob[j].store & !x.sq[x.rob[j].slot].data_valid;
+  return j < x.rob_count & x.rob[j].store & !x.sq[x.rob[j].slot].data_valid &
+         data_ready(x, j);
 end;
 
 function can_issue(var x: Core; j: RobIdx): boolean;
@@ -417,6 +555,7 @@ function can_load_half(var x: Core; j: RobIdx): boolean;
 begin
   return j < x.rob_count & !x.rob[j].store & !load_done(x.rob[j]) & x.rob[j].issued &
          !(j = 0 & x.head_asleep) &
+         (!x.rob[j].no_buffer | buffer_for(x, j)) &
          readable(x, j, load_half(x.rob[j]));
 end;
 
@@ -438,7 +577,7 @@ ruleset order: 0..1 do
   startstate "reset"
   begin
     undefine s;
-    if PROGRESS then
+    if PROGRESS | MIX != 0 then
       s.split_pc := 0;
     else
       s.split_pc := order;
@@ -465,9 +604,12 @@ end;
 -- dispatch; the split store may need its D bit set at the head, and one of
 -- its pages may fault
 
-ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean do
+ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean;
+        after: boolean do
   rule "dispatch"
     s.rob_count < ROB_SIZE &
+    (!after | MIX = 1 & is_store(s.next_pc) &
+     exists i: RobIdx do i < s.rob_count & !s.rob[i].store endexists) &
     (!is_store(s.next_pc) | s.sq_count < SQ_SIZE) &
     (named = SQ_SIZE |
      !PROGRESS & exists i: RobIdx do
@@ -488,12 +630,14 @@ ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean do
       k := slot_of(s, s.sq_count);
       s.rob[j].slot := k;
       s.rob[j].pred := named;
+      s.rob[j].after_load := after;
       s.sq[k].split := is_split(s.next_pc);
       s.sq[k].committed := false;
       s.sq[k].addr_valid := false;
       s.sq[k].data_valid := false;
       s.sq[k].lo_landed := false;
       if s.sq[k].split then
+        s.sq[k].page_held := false;
         s.sq[k].needs_head := head;
         s.sq[k].faults[0] := fault_lo;
         s.sq[k].faults[1] := fault_hi;
@@ -503,6 +647,8 @@ ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean do
       s.sq_count := s.sq_count + 1;
     else
       s.rob[j].issued := false;
+      s.rob[j].holds := false;
+      s.rob[j].no_buffer := false;
       s.rob[j].marked := false;
       s.rob[j].wait := named;
       s.rob[j].named := named;
@@ -540,7 +686,12 @@ ruleset j: RobIdx do
   begin
     k := s.rob[j].slot;
     w := store_half(s.sq[k]);
-    if lookup(s, j, w) then
+    if w = 1 & !s.sq[k].page_held & !register_for(s, j) then
+      -- SA2 keeps nothing, and the HI pass is offered again
+    elsif lookup(s, j, w) then
+      if w = 1 then
+        s.sq[k].page_held := true;
+      endif;
       if s.sq[k].faults[w] & (w = 0 | SPLIT_KEEP_HI_FAULT) then
         s.sq[k].half[w] := FAULT;
       else
@@ -578,6 +729,8 @@ ruleset j: RobIdx; shape: Shape; fault_lo: boolean; fault_hi: boolean do
   rule "load"
     can_issue(s, j) &
     (shape = 2 | (!fault_lo & !fault_hi)) &
+    (MIX != 1 | (shape = 2 & !fault_lo & !fault_hi)) &
+    (MIX != 2 | shape != 2) &
     !(fault_lo & fault_hi) &
     (shape != 1 | readable(s, j, 1)) &
     (shape != 0 | readable(s, j, 0))
@@ -626,16 +779,26 @@ ruleset j: RobIdx; nack: boolean; turn: boolean do
       endif;
       if !SPLIT_KEEP_HALF_RESULT then
         s.rob[j].half[1 - w] := PENDING;
+        s.rob[j].holds := false;
       endif;
     elsif hit then
       if s.rob[j].faults[w] then
         s.rob[j].half[w] := FAULT;
+      elsif s.rob[j].half[1 - w] = PENDING & !buffer_for(s, j) then
+        -- a first pass with no buffer for it keeps nothing
+        s.rob[j].no_buffer := true;
       else
         s.rob[j].half[w] := DONE;
         s.rob[j].value[w] := read(s, j, w);
+        s.rob[j].no_buffer := false;
+        s.rob[j].holds := s.rob[j].half[1 - w] = PENDING;
+      endif;
+      if load_done(s.rob[j]) then
+        s.rob[j].holds := false;
       endif;
     elsif !SPLIT_KEEP_HALF_RESULT then
       s.rob[j].half[1 - w] := PENDING;
+      s.rob[j].holds := false;
     endif;
   end;
 end;
@@ -731,6 +894,7 @@ begin
     s.sq[k].lo_landed := true;
   else
     if s.sq[k].split then
+      -- the HI write lands and frees the upper-page register
       s.mem[1] := s.sq[k].data;
     else
       s.mem[s.sq[k].addr] := s.sq[k].data;
@@ -750,10 +914,8 @@ ruleset p: RobIdx do
   end;
 end;
 
--- the progress run leaves interrupts out to stay small; a flush only starts
--- a new oldest access
 rule "interrupt"
-  !PROGRESS & s.rob_count > 0
+  s.rob_count > 0
 ==>
 begin
   flush(s);
@@ -769,12 +931,14 @@ invariant "a split store with a faulting half is visible"
 
 -- Every state must be able to finish its own instructions without a new
 -- dispatch, a mispredict or an interrupt, which could otherwise hide a hang.
--- A dtlb miss finishes through the walk answer.
+-- A dtlb miss finishes through the walk answer, and a register held by a
+-- committed store through the drain.
 invariant "a load or store cannot proceed"
   s.rob_count = 0 |
   can_commit(s) |
   s.walk_busy |
+  (s.sq_count > 0 & s.sq[s.sq_head].committed) |
   (exists j: RobIdx do
-     can_sta(s, j) | can_sta_half(s, j) | can_std(s, j) | can_issue(s, j) |
+     can_sta(s, j) | can_sta_half_keep(s, j) | can_std(s, j) | can_issue(s, j) |
      can_load_half(s, j)
    endexists);

@@ -15,16 +15,23 @@ MURPHI_ORDER_RULES := CLEAR_LFST_AT_STA CLEAR_LFST_ON_SQUASH RESTORE_LFST_ON_SQU
 MURPHI_SPLIT_DATA_RULES := SPLIT_SEARCH_BOTH SPLIT_WAKE_AT_LO SPLIT_KEEP_UNTIL_HI_LANDS \
 	SPLIT_LOAD_READ_AT_LO SPLIT_KEEP_HI_FAULT
 MURPHI_SPLIT_PROGRESS_RULES := SPLIT_KEEP_HALF_RESULT DTLB_KEEP_OLDEST
+# two split loads (mix 1, progress) and two split stores (mix 2, data and progress)
+MURPHI_SPLIT_LOADS_RULES := SPLIT_BUFFER_FOR_OLDEST
+MURPHI_SPLIT_STORES_RULES := PAGE_REGISTER_FOR_FRONTIER
 
 MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass \
 	$(MURPHI_BUILD)/lsu_split_data.pass $(MURPHI_BUILD)/lsu_split_progress.pass \
+	$(MURPHI_BUILD)/lsu_split_loads.pass $(MURPHI_BUILD)/lsu_split_stores_data.pass \
+	$(MURPHI_BUILD)/lsu_split_stores_progress.pass \
 	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
 
 MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_SPLIT_DATA_RULES),$(MURPHI_BUILD)/lsu_split_data_no_$(rule).fail) \
-	$(foreach rule,$(MURPHI_SPLIT_PROGRESS_RULES),$(MURPHI_BUILD)/lsu_split_progress_no_$(rule).fail)
+	$(foreach rule,$(MURPHI_SPLIT_PROGRESS_RULES),$(MURPHI_BUILD)/lsu_split_progress_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_SPLIT_LOADS_RULES),$(MURPHI_BUILD)/lsu_split_loads_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_SPLIT_STORES_RULES),$(MURPHI_BUILD)/lsu_split_stores_data_no_$(rule).fail)
 
 .PHONY: model-variants
 
@@ -53,6 +60,15 @@ $(MURPHI_BUILD)/lsu_split_data.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD
 $(MURPHI_BUILD)/lsu_split_progress.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
 	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: true;/' $< > $@
 
+$(MURPHI_BUILD)/lsu_split_loads.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: true;/' -e 's/^  MIX: [0-9]*;/  MIX: 1;/' $< > $@
+
+$(MURPHI_BUILD)/lsu_split_stores_data.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: false;/' -e 's/^  MIX: [0-9]*;/  MIX: 2;/' $< > $@
+
+$(MURPHI_BUILD)/lsu_split_stores_progress.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_BUILD)
+	sed -e 's/^  PROGRESS: [a-z]*;/  PROGRESS: true;/' -e 's/^  MIX: [0-9]*;/  MIX: 2;/' $< > $@
+
 # copies with one design rule switched off
 $(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
@@ -71,6 +87,14 @@ $(MURPHI_BUILD)/lsu_split_data_no_%.m: $(MURPHI_BUILD)/lsu_split_data.m
 	grep -q '^  $*: false;' $@
 
 $(MURPHI_BUILD)/lsu_split_progress_no_%.m: $(MURPHI_BUILD)/lsu_split_progress.m
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+$(MURPHI_BUILD)/lsu_split_loads_no_%.m: $(MURPHI_BUILD)/lsu_split_loads.m
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+$(MURPHI_BUILD)/lsu_split_stores_data_no_%.m: $(MURPHI_BUILD)/lsu_split_stores_data.m
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
