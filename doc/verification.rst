@@ -13,7 +13,17 @@ time and device reads, are taken from the core and applied to the model.
 
 The model itself is compared with Spike's commit log on every program that
 Spike can run, and its floating-point routines with SoftFloat on vectors over
-every rounding mode. Both comparisons run in ``make test``.
+every rounding mode. Spike traps misaligned accesses, so the model's split
+accesses are checked on their own (``splitcheck``, ``dv/model/dgf_split_test.c``):
+loads and stores across the canonical boundaries of Sv39 and Sv48 in S and
+U-mode, the wrap to page 0, and crossing stores that must leave both D bits
+clear when either page faults. Their expected results are written from the
+privileged specification. All three checks run in ``make test``.
+
+The model reads the page tables in memory on every access, as if no TLB
+held a translation. A program that changes a PTE without ``sfence.vma`` is
+therefore checked only where the core must also read the PTE again, which
+is the case for a store to a page whose D bit is clear.
 
 Test suites
 -----------

@@ -157,5 +157,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - `make equiv` gave no answer for dgf_intex's routed netlist within 1,380 s, and the routed parts of dgf_issue and dgf_lsu were not proved. The whole core is proved unit by unit, not as one block.
 - `make pnr`, `make equiv` and `make gls` were last run on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes; they have not been run on this tree.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
-- The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for, programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
+- The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
+- The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
