@@ -137,6 +137,36 @@ micro-op a cycle.
      - depth
      - 0
 
+Issue select
+------------
+
+Each queue selects in IS among its ready entries. An entry is ready when it
+holds a micro-op that is not already selected, every source it reads is
+ready, and its pipe can take it in that cycle (a free divider or write slot,
+and for a CSR access or sfence.vma, the ROB head). Every queue except
+ALU-BR selects its oldest ready entry, in dispatch order.
+
+ALU-BR ranks its ready entries in three classes and selects the oldest ready
+entry of the first class that has one:
+
+1. Urgent entries: the micro-op of the macro-op at the ROB head, and every
+   micro-op that has been passed over four times.
+2. Branches: conditional branches, jal, jalr, and the fused auipc and jalr
+   and compare and branch pairs.
+3. Every other micro-op.
+
+A branch is thus selected before any ready micro-op of the third class, older
+or younger, because a late branch resolution costs the whole front end. An
+entry is passed over in a cycle in which it is ready, it is in the third
+class, and a branch is selected. Each entry counts these cycles from the
+cycle it is written, whether or not they are consecutive, and the count is
+kept when the micro-op is cancelled and replays. The count stops at four.
+
+A micro-op of the third class is therefore passed over by branches at most
+four times. After the fourth time it is selected in the next cycle in which
+it is ready, unless an older urgent entry is ready in that cycle. The
+micro-op at the ROB head is never passed over by a branch.
+
 Issue queue kills
 -----------------
 
