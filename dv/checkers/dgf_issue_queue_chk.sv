@@ -21,6 +21,9 @@ module dgf_issue_queue_chk
     input src_state_t [      DEPTH-1:0][ SRCS-1:0] src_q,
     input cancel_t    [INT_CANCELS-1:0]            int_cancel,
 
+    input logic [SELECTS-1:0][      DEPTH-1:0] request,
+    input logic                                 head_valid,
+    input rob_id_t                              head,
     input logic [SELECTS-1:0]                    select_valid,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
     input logic [SELECTS-1:0]                    release_valid,
@@ -96,6 +99,55 @@ module dgf_issue_queue_chk
               "%m: lane cancel %0d would clear entry %0d source %0d of another register", c, i, s
           );
       end
+    end
+  end
+
+  // every cycle with a request selects
+  for (genvar k = 0; k < SELECTS; k++) begin : g_progress
+    assert property (@(posedge clk) disable iff (!rst_n) |request[k] |-> select_valid[k])
+    else $error("%m: ready entries but no select");
+  end
+
+  // alu-br ranks the rob head and entries passed over four times, then branches, then the rest
+  if (PIPE == PIPE_ALUBR) begin : g_rank
+    localparam int PassLimit = 4;
+    int passes[DEPTH];
+    logic [DEPTH-1:0] is_branch;
+    logic [DEPTH-1:0] urgent_request;
+    logic [DEPTH-1:0] branch_request;
+    logic [QUEUE_INDEX_W-1:0] chosen;
+    logic branch_chosen;
+
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        is_branch[i] = uop_q[i].f.fu == FU_BRANCH;
+        urgent_request[i] = request[0][i] &&
+            ((head_valid && head == uop_q[i].rob) || passes[i] >= PassLimit);
+        branch_request[i] = request[0][i] && is_branch[i];
+      end
+      chosen = select_index[0];
+      branch_chosen = select_valid[0] && is_branch[chosen] && !urgent_request[chosen];
+    end
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (!rst_n || !valid_q[i]) passes[i] <= 0;
+        else if (branch_chosen && request[0][i] && !is_branch[i]) passes[i] <= passes[i] + 1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) select_valid[0] && |urgent_request |->
+        urgent_request[chosen] && !(|(urgent_request & older_q[chosen])))
+    else $error("%m: an urgent entry lost to a younger one or to a branch");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        select_valid[0] && !(|urgent_request) && |branch_request |->
+        branch_request[chosen] && !(|(branch_request & older_q[chosen])))
+    else $error("%m: a ready branch lost to another micro-op");
+
+    for (genvar i = 0; i < DEPTH; i++) begin : g_bound
+      assert property (@(posedge clk) disable iff (!rst_n) passes[i] <= PassLimit)
+      else $error("%m: entry %0d passed over more than %0d times", i, PassLimit);
     end
   end
 

@@ -401,13 +401,55 @@ module dgf_issue_queue
     end
   end
 
-  // oldest ready first
+  // alu-br ranks the rob head and passed-over entries, then branches, then the rest
+  localparam int PassW = 3;
+  localparam logic [PassW-1:0] PassLimit = PassW'(4);
+  logic [DEPTH-1:0][PassW-1:0] passed_q;
+  logic [DEPTH-1:0][PassW-1:0] passed_d;
+  logic [DEPTH-1:0] urgent;
+  logic [DEPTH-1:0] branch_op;
+  logic [SELECTS-1:0][DEPTH-1:0] ranked;
+  logic branch_first;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      branch_op[i] = uop_q[i].f.fu == FU_BRANCH;
+      urgent[i] = (head_valid && head == uop_q[i].rob) || passed_q[i] == PassLimit;
+    end
+    branch_first = 1'b0;
+    ranked = request;
+    if (PIPE == PIPE_ALUBR) begin
+      if (|(request[0] & urgent)) begin
+        ranked[0] = request[0] & urgent;
+      end else if (|(request[0] & branch_op)) begin
+        ranked[0] = request[0] & branch_op;
+        branch_first = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < DEPTH; i++) begin
+      passed_d[i] = passed_q[i];
+      if (entry_write[i]) begin
+        passed_d[i] = '0;
+      end else if (branch_first && request[0][i] && !branch_op[i]) begin
+        passed_d[i] = passed_q[i] + PassW'(1);
+      end
+      if (PIPE != PIPE_ALUBR) passed_d[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) passed_q <= '0;
+    else passed_q <= passed_d;
+  end
+
+  // oldest ready first within the rank
   always_comb begin
     for (int l = 0; l < SELECTS; l++) begin
       select_valid[l] = 1'b0;
       select_index[l] = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if (request[l][i] && !(|(request[l] & older_q[i]))) begin
+        if (ranked[l][i] && !(|(ranked[l] & older_q[i]))) begin
           select_valid[l] = 1'b1;
           select_index[l] = QUEUE_INDEX_W'(i);
         end
