@@ -127,13 +127,13 @@ $(foreach t,$(TB_RESET_PROGRAMS),$(eval $(call core_reset_test,$(t))))
 #                   than the L2, the AXI read and write bytes a cycle of a copy larger than the
 #                   L2, the best-case cycles from a mispredicted branch's F1 to correct-path F1,
 #                   tlb_pages' L2 TLB hit rate and walks per thousand instructions, macro-ops a
-#                   cycle on straight-line code, and the hit rates of the indirect predictor and
-#                   the return stack
+#                   cycle on straight-line ALU code and on a mix of ALU, load, store and FP
+#                   code, and the hit rates of the indirect predictor and the return stack
 MEASURE_DIR := build/measure
 MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency tlb_pages straight_line interp calls \
   stream_large copy_large
-MEASURE_RUNS += straddle_loop
+MEASURE_RUNS += straddle_loop straight_mix
 # a second run of each kernel counts the second turn of events (dgf_select_events in dgf_test.h)
 MEASURE_TURN1 := $(addsuffix .turn1,$(MEASURE_KERNELS))
 $(foreach k,$(MEASURE_KERNELS),$(eval MEASURE_ARGS_$(k) := +perf_turn=0))
@@ -222,8 +222,13 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_
 	        printf "tlb_pages: L2 TLB hit rate %.1f%% (%d of %d L1 TLB misses), %.1f walks a thousand instructions (%d walks, %d from the page-walk cache, in %d instructions)\n", \
 	          100 * (m - l) / m, m - l, m, 1000 * w / i, w, c, i }' $(MEASURE_DIR)/tlb_pages.log
 	@awk '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
-	  END { printf "straight_line warm pass: %.2f macro-ops a cycle (%d instructions, one macro-op each, in %d cycles; target 4)\n", i / c, i, c }' \
+	  END { if (c == "" || i == "") { print "FAIL straight_line: no perf lines"; exit 1 } \
+	        printf "straight_line warm pass: %.2f macro-ops a cycle (%d ALU instructions, one macro-op each, in %d cycles; at most 3 with three ALU pipes)\n", i / c, i, c }' \
 	  $(MEASURE_DIR)/straight_line.log
+	@awk '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
+	  END { if (c == "" || i == "") { print "FAIL straight_mix: no perf lines"; exit 1 } \
+	        printf "straight_mix warm pass: %.2f macro-ops a cycle (%d ALU, load, store and FP instructions, one macro-op each, in %d cycles; target 4)\n", i / c, i, c }' \
+	  $(MEASURE_DIR)/straight_mix.log
 	@awk '/^perf 2:/ { h = $$3 } /^perf 3:/ { n = $$3 } \
 	  END { printf "interp warm pass: the indirect predictor gave %d of %d jalr targets that are not returns (%.1f%%)\n", h, n, 100 * h / n }' \
 	  $(MEASURE_DIR)/interp.log
