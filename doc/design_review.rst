@@ -143,6 +143,32 @@ compare and branch fusion rule names the branch's source, and the
 dividers announce completion early so the shared write port can be
 reserved.
 
+Review of the closure changes
+-----------------------------
+
+The changes made in closure for front-end throughput and branch priority
+were reviewed in the same way before they were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - The fetch buffer takes a packet whenever the pick of the same cycle
+       leaves room. That path runs from D1's pick through the I-cache's
+       hold into its SRAM address and the FTQ read pointer, about 2.5 ns.
+     - medium
+     - The buffer holds three packets and takes one when it had a free
+       place at the start of the cycle. It sits in dgf_decode.
+     - ``make synth`` of dgf_decode alone and of the core;
+       ``dv/tests/cases/directed/straight_mix.S`` under ``make measure``;
+       ``tb_decode``
+
 Second review
 -------------
 

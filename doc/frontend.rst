@@ -41,7 +41,7 @@ handshakes at each unit boundary.
    * - FB
      - 2
      - dgf_decode
-     - Take the packet into the two-packet fetch buffer with the block's
+     - Take the packet into the three-packet fetch buffer with the block's
        prediction, read from the FTQ by index.
    * - D1
      - 3
@@ -215,11 +215,13 @@ blocks. That one is recorded in its first block at offset 15 with
 decode redirect for a straddling jump carries ``redirect_straddle`` for the
 same reason.
 
-The fetch buffer holds two packets and normally takes a packet only when
-its second place is free. It also takes one when it holds nothing but the
-two halves of one 32-bit instruction, the last halfword of one packet and
-the first of the next, and the decode group advances, because that group
-empties both places.
+The fetch buffer holds three packets and takes a packet whenever it had a
+free place at the start of the cycle. Its ``ready`` therefore does not
+depend on the decode group of the same cycle, which would otherwise run from
+the pick through the I-cache's hold into its SRAM address and the FTQ read
+pointer. The pick reads the two oldest packets. The third place holds the
+next packet behind them, so a run of short blocks, each of which one group
+can finish, still finds a second packet in the window in every cycle.
 
 A block is reported to the branch-free filter as holding a branch when any
 of its fetched halfwords could open a control transfer, wherever the
@@ -248,10 +250,11 @@ The stages behind ``ready`` are built so that the late answer drives few
 registers and short logic:
 
 * The fetch buffer writes each packet's halfwords, pc, target, FTQ index
-  and fault cause once, into the place that is free at the start of the
-  cycle, and a head bit names the place of the older packet. Only the
-  present bits and the per-place flags (live, wide and record for each
-  halfword, cut and fault) follow the group.
+  and fault cause once, into the ring place behind the packets present at
+  the start of the cycle, and a head pointer names the place of the oldest
+  packet. Only the present bits, the head pointer and the per-place flags
+  (live, wide and record for each halfword, cut and fault), kept oldest
+  first, follow the group.
 * The wide and record flags of each halfword are found when the packet
   arrives, so the pick of four instructions in D1 walks one-hot positions
   and decodes no halfword.

@@ -57,21 +57,26 @@ module dgf_decode_align
     logic                       has_branch;
   } payload_t;
 
-  // fetch buffer of two packets, oldest first, with head at the place of the oldest payload
-  flags_t [1:0] buffer_flags;
-  payload_t [1:0] storage;
-  logic head;
-  logic write_place;
-  logic [1:0] buffer_present;
+  // Fetch buffer of three packets. The flags are kept oldest first, and the payloads sit in a
+  // ring whose head is the place of the oldest. The pick reads the two oldest packets.
+  localparam int Places = 3;
+  typedef logic [1:0] place_t;
+
+  flags_t [Places-1:0] buffer_flags;
+  payload_t [Places-1:0] storage;
+  place_t head;
+  place_t write_place;
+  logic [Places-1:0] head_hot;
+  logic [Places-1:0] second_hot;
+  logic [Places-1:0] buffer_present;
   logic stopped;
   logic accept;
-  logic tail_pair;
 
   view_t first;
   view_t second;
-  flags_t [1:0] flags_next;
-  logic [1:0] present_next;
-  logic head_next;
+  flags_t [Places-1:0] flags_next;
+  logic [Places-1:0] present_next;
+  place_t head_next;
   flags_t incoming_flags;
   payload_t incoming_payload;
   logic incoming_present;
@@ -80,7 +85,7 @@ module dgf_decode_align
   logic incoming_branch;
 
   // group result
-  logic [OFFSET_BITS-1:0] next_position;
+  logic [Halfwords-1:0] next_hot;
   logic first_done;
   logic second_used;
   logic second_done;
@@ -107,11 +112,8 @@ module dgf_decode_align
 
   assign incoming_branch = packet.fault_valid || |(incoming_control & packet.halfword_valid);
   assign incoming_present = packet.valid && !hold && !stopped;
-  // a buffer left holding only the two halves of one straddling instruction is emptied by the
-  // next group that advances, so a packet is taken behind it in that cycle
-  assign tail_pair = (buffer_present == 2'b11) && (first.live == Halfwords'(1 << (Halfwords - 1))) &&
-      (second.live == Halfwords'(1)) && ((first.data[Halfwords-1][1:0] == 2'b11) || first.fault);
-  assign accept = incoming_present && (!buffer_present[1] || (tail_pair && advance));
+  // a packet is taken only into room left at the start of the cycle, never behind the group
+  assign accept = incoming_present && !buffer_present[Places-1];
   // no packet is taken in reset, the first cycle of which still sees the old buffer
   assign packet.ready = accept && rst_n;
 
@@ -148,9 +150,30 @@ module dgf_decode_align
     return result;
   endfunction
 
+  // ring places of the two oldest packets
+  function automatic place_t ring_next(place_t place);
+    return (place == place_t'(Places - 1)) ? '0 : place + place_t'(1);
+  endfunction
+
+  function automatic payload_t ring_read(logic [Places-1:0] hot, payload_t [Places-1:0] places);
+    payload_t result;
+    result = '0;
+    for (int place = 0; place < Places; place++) begin
+      result = result | ({$bits(payload_t){hot[place]}} & places[place]);
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int place = 0; place < Places; place++) begin
+      head_hot[place]   = head == place_t'(place);
+      second_hot[place] = ring_next(head) == place_t'(place);
+    end
+  end
+
   // window of two packets
-  assign first  = view(buffer_present[0], buffer_flags[0], storage[head]);
-  assign second = view(buffer_present[1], buffer_flags[1], storage[!head]);
+  assign first  = view(buffer_present[0], buffer_flags[0], ring_read(head_hot, storage));
+  assign second = view(buffer_present[1], buffer_flags[1], ring_read(second_hot, storage));
 
   // lowest and highest live halfword of a packet, one-hot
   function automatic logic [Halfwords-1:0] lowest(logic [Halfwords-1:0] mask);
@@ -348,10 +371,17 @@ module dgf_decode_align
       end
       position = after;
     end
-    next_position = encode(position);
+    next_hot = position;
   end
 
   // buffer update: what the group left, then the packet taken this cycle
+  function automatic logic [Halfwords-1:0] at_or_past(logic [Halfwords-1:0] hot);
+    logic [Halfwords-1:0] mask;
+    mask[0] = hot[0];
+    for (int h = 1; h < Halfwords; h++) mask[h] = mask[h-1] || hot[h];
+    return mask;
+  endfunction
+
   function automatic flags_t with_live(flags_t flags, logic [Halfwords-1:0] live);
     flags_t result;
     result      = flags;
@@ -359,19 +389,28 @@ module dgf_decode_align
     return result;
   endfunction
 
-  // a packet goes into the place that is free at the start of the cycle, so the payload write
-  // never waits for the group. a packet arrives with both places full only behind a straddling
-  // pair, which the group always empties
-  assign write_place = (buffer_present == 2'b01) ? !head : head;
+  // a packet goes into the ring place behind the packets present at the start of the cycle, so
+  // the payload write never waits for the group
+  always_comb begin
+    case (buffer_present)
+      3'b001:  write_place = ring_next(head);
+      3'b011:  write_place = ring_next(ring_next(head));
+      default: write_place = head;
+    endcase
+  end
 
   always_comb begin
     logic [Halfwords-1:0] first_left;
     logic [Halfwords-1:0] second_left;
     logic first_kept;
     logic second_kept;
+    flags_t second_or_incoming;
+    flags_t third_or_incoming;
+    logic [Halfwords-1:0] reached;
+    reached = at_or_past(next_hot);
     for (int h = 0; h < Halfwords; h++) begin
-      first_left[h]  = first.live[h] && (h >= int'(next_position));
-      second_left[h] = second.live[h] && (!second_used || (h >= int'(next_position)));
+      first_left[h]  = first.live[h] && reached[h];
+      second_left[h] = second.live[h] && (!second_used || reached[h]);
     end
     first_kept  = first.present;
     second_kept = second.present;
@@ -382,31 +421,50 @@ module dgf_decode_align
       if (first_done || stop) first_kept = 1'b0;
       if (second_done || stop) second_kept = 1'b0;
     end
+    // The group takes packets from the front only, so what stays is a run at the end and the
+    // incoming packet joins behind it. A group that keeps the first packet has not touched the
+    // second. The choices that do not depend on the group are made first, because first_kept
+    // and second_kept come late. The third place stays even after a stop, which leaves nothing
+    // to pick until the clear.
+    second_or_incoming = buffer_present[1] ? buffer_flags[1] : incoming_flags;
+    third_or_incoming  = buffer_present[2] ? buffer_flags[2] : incoming_flags;
+
     if (first_kept) begin
-      flags_next[0]   = with_live(buffer_flags[0], first_left);
-      flags_next[1]   = second_kept ? with_live(buffer_flags[1], second_left) : incoming_flags;
+      flags_next[0] = with_live(buffer_flags[0], first_left);
+      flags_next[1] = second_or_incoming;
+      flags_next[2] = third_or_incoming;
+    end else if (second_kept) begin
+      flags_next[0] = with_live(buffer_flags[1], second_left);
+      flags_next[1] = third_or_incoming;
+      flags_next[2] = incoming_flags;
+    end else begin
+      flags_next[0] = third_or_incoming;
+      flags_next[1] = incoming_flags;
+      flags_next[2] = incoming_flags;
+    end
+
+    if (first_kept) begin
       present_next[0] = 1'b1;
-      present_next[1] = second_kept || accept;
+      present_next[1] = buffer_present[1] || accept;
+      present_next[2] = buffer_present[2] || (buffer_present[1] && accept);
       head_next       = head;
     end else if (second_kept) begin
-      flags_next[0]   = with_live(buffer_flags[1], second_left);
-      flags_next[1]   = incoming_flags;
       present_next[0] = 1'b1;
-      present_next[1] = accept;
-      head_next       = !head;
+      present_next[1] = buffer_present[2] || accept;
+      present_next[2] = 1'b0;
+      head_next       = ring_next(head);
     end else begin
-      flags_next[0]   = incoming_flags;
-      flags_next[1]   = incoming_flags;
-      present_next[0] = accept;
+      present_next[0] = buffer_present[2] || accept;
       present_next[1] = 1'b0;
-      head_next       = write_place;
+      present_next[2] = 1'b0;
+      head_next       = buffer_present[2] ? ring_next(ring_next(head)) : write_place;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buffer_present <= '0;
-      head           <= 1'b0;
+      head           <= '0;
       stopped        <= 1'b0;
     end else if (clear) begin
       buffer_present <= '0;
@@ -421,8 +479,8 @@ module dgf_decode_align
   // flags and payload, not reset
   always_ff @(posedge clk) begin
     buffer_flags <= flags_next;
-    for (int place = 0; place < 2; place++) begin
-      if (accept && (write_place == 1'(place))) storage[place] <= incoming_payload;
+    for (int place = 0; place < Places; place++) begin
+      if (accept && (write_place == place_t'(place))) storage[place] <= incoming_payload;
     end
   end
 
