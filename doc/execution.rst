@@ -119,6 +119,11 @@ Two writes need a free entry in each bank, so a queue whose free entries
 all lie in one bank reports one free entry to dispatch and takes one
 micro-op a cycle.
 
+A STA reads only its base and a STD only its data, so the ST queue keeps
+that one source in the place of the first source and compares only it with
+the wakeups and cancels. The STD's source is moved back to the second place
+on the way out.
+
 .. list-table:: Occupancy reported to dispatch, registered at the end of
    each cycle
    :header-rows: 1

@@ -93,10 +93,38 @@ module dgf_issue_queue
   localparam int PcHashLow = 2;
   localparam int PcHashHigh = 9;
 
+  // A std reads only its data source, so the st queue keeps it in the first source's place
+  // and every st entry has one source to wake.
+  function automatic uop_t fold(uop_t u);
+    uop_t t;
+    t = u;
+    if (PIPE == PIPE_ST && u.part == UOP_STD) begin
+      t.psrc1       = u.psrc2;
+      t.psrc1_valid = u.psrc2_valid;
+      t.psrc1_fp    = u.psrc2_fp;
+      t.psrc1_ready = u.psrc2_ready;
+    end
+    if (PIPE == PIPE_ST) begin
+      t.psrc2       = '0;
+      t.psrc2_valid = 1'b0;
+      t.psrc2_fp    = 1'b0;
+      t.psrc2_ready = 1'b1;
+    end
+    return t;
+  endfunction
+
   function automatic uop_t widen(uop_t u);
     uop_t t;
     t = u;
     if (PIPE == PIPE_LD || PIPE == PIPE_ST) t.f.imm = {{20{u.f.imm[11]}}, u.f.imm[11:0]};
+    if (PIPE == PIPE_ST && u.part == UOP_STD) begin
+      t.psrc2       = u.psrc1;
+      t.psrc2_valid = u.psrc1_valid;
+      t.psrc2_fp    = u.psrc1_fp;
+      t.psrc1       = '0;
+      t.psrc1_valid = 1'b0;
+      t.psrc1_fp    = 1'b0;
+    end
     return t;
   endfunction
 
@@ -176,6 +204,7 @@ module dgf_issue_queue
   endfunction
 
   function automatic logic src_needed(uop_t u, int s);
+    if (PIPE == PIPE_ST) return s == 0 && u.psrc1_valid;
     return lane_reads(lane_of(PIPE, u.part), u, s);
   endfunction
 
@@ -200,7 +229,7 @@ module dgf_issue_queue
     for (int b = 0; b < Banks; b++) begin
       logic found;
       bank_valid[b] = write_valid[b^int'(swap_q)];
-      bank_uop[b] = write_uop[b^int'(swap_q)];
+      bank_uop[b] = fold(write_uop[b^int'(swap_q)]);
       bank_younger[b] = (b ^ int'(swap_q)) == 1 && write_valid[0];
       bank_onehot[b] = '0;
       found = 1'b0;
@@ -457,8 +486,8 @@ module dgf_issue_queue
       select_uop[l]  = widen(trim(uop_q[select_index[l][IndexW-1:0]]));
       payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
       for (int s = 0; s < SRCS; s++) begin
-        select_age[l][s]  = src_q[select_index[l][IndexW-1:0]][s].age;
-        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][s].port;
+        select_age[l][s]  = src_q[select_index[l][IndexW-1:0]][(PIPE == PIPE_ST) ? 0 : s].age;
+        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][(PIPE == PIPE_ST) ? 0 : s].port;
       end
     end
   end
