@@ -219,9 +219,12 @@ The fetch buffer holds three packets and takes a packet whenever it had a
 free place at the start of the cycle. Its ``ready`` therefore does not
 depend on the decode group of the same cycle, which would otherwise run from
 the pick through the I-cache's hold into its SRAM address and the FTQ read
-pointer. The pick reads the two oldest packets. The third place holds the
-next packet behind them, so a run of short blocks, each of which one group
-can finish, still finds a second packet in the window in every cycle.
+pointer. The pick reads the two oldest packets. With two places and this
+rule, a buffer that starts a cycle full takes nothing even when the group
+finishes a packet, so a run of short blocks would get one packet every
+other cycle. The third place lets the buffer take a packet in every cycle
+in which each group finishes one, so such a run is decoded at the rate of
+fetch.
 
 A block is reported to the branch-free filter as holding a branch when any
 of its fetched halfwords could open a control transfer, wherever the
