@@ -21,13 +21,13 @@ module dgf_issue_queue_chk
     input src_state_t [      DEPTH-1:0][ SRCS-1:0] src_q,
     input cancel_t    [INT_CANCELS-1:0]            int_cancel,
 
-    input logic [SELECTS-1:0][      DEPTH-1:0] request,
-    input logic                                 head_valid,
-    input rob_id_t                              head,
-    input logic [SELECTS-1:0]                    select_valid,
-    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
-    input logic [SELECTS-1:0]                    release_valid,
-    input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index
+    input logic    [SELECTS-1:0][        DEPTH-1:0] request,
+    input logic                                     head_valid,
+    input rob_id_t                                  head,
+    input logic    [SELECTS-1:0]                    select_valid,
+    input logic    [SELECTS-1:0][QUEUE_INDEX_W-1:0] select_index,
+    input logic    [SELECTS-1:0]                    release_valid,
+    input logic    [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index
 );
 
   // even entries form one bank and odd entries the other, and two writes need one of each

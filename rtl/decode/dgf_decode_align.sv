@@ -159,7 +159,7 @@ module dgf_decode_align
     payload_t result;
     result = '0;
     for (int place = 0; place < Places; place++) begin
-      result = result | ({$bits(payload_t){hot[place]}} & places[place]);
+      result = result | ({$bits(payload_t) {hot[place]}} & places[place]);
     end
     return result;
   endfunction

@@ -486,8 +486,10 @@ module dgf_issue_queue
       select_uop[l]  = widen(trim(uop_q[select_index[l][IndexW-1:0]]));
       payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
       for (int s = 0; s < SRCS; s++) begin
-        select_age[l][s]  = src_q[select_index[l][IndexW-1:0]][(PIPE == PIPE_ST) ? 0 : s].age;
-        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][(PIPE == PIPE_ST) ? 0 : s].port;
+        int held;
+        held = (PIPE == PIPE_ST) ? 0 : s;
+        select_age[l][s] = src_q[select_index[l][IndexW-1:0]][held].age;
+        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][held].port;
       end
     end
   end
