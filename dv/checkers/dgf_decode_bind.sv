@@ -9,5 +9,6 @@ bind dgf_decode dgf_decode_chk u_decode_checker (
     .record_valid  (predict.record_valid),
     .record_ready  (predict.record_ready),
     .redirect_valid(predict.redirect_valid),
-    .kill          (kill)
+    .kill          (kill),
+    .buffer_present(u_align.buffer_present)
 );

@@ -11,7 +11,8 @@ module dgf_decode_chk
     input logic      [DECODE_WIDTH-1:0] record_valid,
     input logic      [DECODE_WIDTH-1:0] record_ready,
     input logic                         redirect_valid,
-    input logic                         kill
+    input logic                         kill,
+    input logic      [             2:0] buffer_present
 );
 
   // output group
@@ -61,6 +62,17 @@ module dgf_decode_chk
   a_ready_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n) packet_ready |-> packet_valid)
   else $error("packet ready without a packet");
+
+  // the fetch buffer fills from its first place and takes a packet only into room it had at
+  // the start of the cycle
+  a_buffer_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!buffer_present[2] || buffer_present[1]) && (!buffer_present[1] || buffer_present[0]))
+  else $error("fetch buffer places not filled from the first");
+
+  a_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_ready |-> !buffer_present[2])
+  else $error("packet taken into a full fetch buffer");
 
   // reset leaves the output empty
   a_reset_empty :
