@@ -148,8 +148,9 @@ Issue select
 Each queue selects in IS among its ready entries. An entry is ready when it
 holds a micro-op that is not already selected, every source it reads is
 ready, and its pipe can take it in that cycle (a free divider or write slot,
-and for a CSR access or sfence.vma, the ROB head). Every queue except
-ALU-BR selects its oldest ready entry, in dispatch order.
+and for a CSR access or sfence.vma, the ROB head). ALU-BR selects nothing
+in the cycle after it selects a CSR access. Every queue except ALU-BR
+selects its oldest ready entry, in dispatch order.
 
 ALU-BR ranks its ready entries in three classes and selects the oldest ready
 entry of the first class that has one:
