@@ -93,10 +93,38 @@ module dgf_issue_queue
   localparam int PcHashLow = 2;
   localparam int PcHashHigh = 9;
 
+  // A std reads only its data source, so the st queue keeps it in the first source's place
+  // and every st entry has one source to wake.
+  function automatic uop_t fold(uop_t u);
+    uop_t t;
+    t = u;
+    if (PIPE == PIPE_ST && u.part == UOP_STD) begin
+      t.psrc1       = u.psrc2;
+      t.psrc1_valid = u.psrc2_valid;
+      t.psrc1_fp    = u.psrc2_fp;
+      t.psrc1_ready = u.psrc2_ready;
+    end
+    if (PIPE == PIPE_ST) begin
+      t.psrc2       = '0;
+      t.psrc2_valid = 1'b0;
+      t.psrc2_fp    = 1'b0;
+      t.psrc2_ready = 1'b1;
+    end
+    return t;
+  endfunction
+
   function automatic uop_t widen(uop_t u);
     uop_t t;
     t = u;
     if (PIPE == PIPE_LD || PIPE == PIPE_ST) t.f.imm = {{20{u.f.imm[11]}}, u.f.imm[11:0]};
+    if (PIPE == PIPE_ST && u.part == UOP_STD) begin
+      t.psrc2       = u.psrc1;
+      t.psrc2_valid = u.psrc1_valid;
+      t.psrc2_fp    = u.psrc1_fp;
+      t.psrc1       = '0;
+      t.psrc1_valid = 1'b0;
+      t.psrc1_fp    = 1'b0;
+    end
     return t;
   endfunction
 
@@ -176,6 +204,7 @@ module dgf_issue_queue
   endfunction
 
   function automatic logic src_needed(uop_t u, int s);
+    if (PIPE == PIPE_ST) return s == 0 && u.psrc1_valid;
     return lane_reads(lane_of(PIPE, u.part), u, s);
   endfunction
 
@@ -200,7 +229,7 @@ module dgf_issue_queue
     for (int b = 0; b < Banks; b++) begin
       logic found;
       bank_valid[b] = write_valid[b^int'(swap_q)];
-      bank_uop[b] = write_uop[b^int'(swap_q)];
+      bank_uop[b] = fold(write_uop[b^int'(swap_q)]);
       bank_younger[b] = (b ^ int'(swap_q)) == 1 && write_valid[0];
       bank_onehot[b] = '0;
       found = 1'b0;
@@ -401,13 +430,55 @@ module dgf_issue_queue
     end
   end
 
-  // oldest ready first
+  // alu-br ranks the rob head and passed-over entries, then branches, then the rest
+  localparam int PassW = 3;
+  localparam logic [PassW-1:0] PassLimit = PassW'(4);
+  logic [DEPTH-1:0][PassW-1:0] passed_q;
+  logic [DEPTH-1:0][PassW-1:0] passed_d;
+  logic [DEPTH-1:0] urgent;
+  logic [DEPTH-1:0] branch_op;
+  logic [SELECTS-1:0][DEPTH-1:0] ranked;
+  logic branch_first;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      branch_op[i] = uop_q[i].f.fu == FU_BRANCH;
+      urgent[i] = (head_valid && head == uop_q[i].rob) || passed_q[i] == PassLimit;
+    end
+    branch_first = 1'b0;
+    ranked = request;
+    if (PIPE == PIPE_ALUBR) begin
+      if (|(request[0] & urgent)) begin
+        ranked[0] = request[0] & urgent;
+      end else if (|(request[0] & branch_op)) begin
+        ranked[0] = request[0] & branch_op;
+        branch_first = 1'b1;
+      end
+    end
+
+    for (int i = 0; i < DEPTH; i++) begin
+      passed_d[i] = passed_q[i];
+      if (entry_write[i]) begin
+        passed_d[i] = '0;
+      end else if (branch_first && request[0][i] && !branch_op[i]) begin
+        passed_d[i] = passed_q[i] + PassW'(1);
+      end
+      if (PIPE != PIPE_ALUBR) passed_d[i] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) passed_q <= '0;
+    else passed_q <= passed_d;
+  end
+
+  // oldest ready first within the rank
   always_comb begin
     for (int l = 0; l < SELECTS; l++) begin
       select_valid[l] = 1'b0;
       select_index[l] = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if (request[l][i] && !(|(request[l] & older_q[i]))) begin
+        if (ranked[l][i] && !(|(ranked[l] & older_q[i]))) begin
           select_valid[l] = 1'b1;
           select_index[l] = QUEUE_INDEX_W'(i);
         end
@@ -415,8 +486,10 @@ module dgf_issue_queue
       select_uop[l]  = widen(trim(uop_q[select_index[l][IndexW-1:0]]));
       payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
       for (int s = 0; s < SRCS; s++) begin
-        select_age[l][s]  = src_q[select_index[l][IndexW-1:0]][s].age;
-        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][s].port;
+        int held;
+        held = (PIPE == PIPE_ST) ? 0 : s;
+        select_age[l][s] = src_q[select_index[l][IndexW-1:0]][held].age;
+        select_port[l][s] = src_q[select_index[l][IndexW-1:0]][held].port;
       end
     end
   end
