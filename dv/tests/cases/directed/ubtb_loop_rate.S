@@ -1,0 +1,70 @@
+/*
+ * Runs on the core testbench only, because it reads the micro-BTB events.
+ *
+ * A loop of one block must run one round a cycle from the micro-BTB, and a
+ * loop of two blocks, the first entered at its last instruction, one round
+ * in two cycles. Both count event 28 once a round and event 29 never. Each
+ * figure is the difference between a run of LONG and one of SHORT rounds,
+ * and is reported as a perf line: cycles, hits and overrides of the one
+ * block loop, then of the two block loop.
+ */
+#include "dgf_test.h"
+#include "ubtb_measure.h"
+
+#define SHORT      200
+#define LONG       1200
+#define ROUNDS     (LONG - SHORT)
+#define SLACK      16
+#define HIT_SLACK  2
+
+  .text
+  .globl main
+main:
+  UBTB_EVENTS
+
+  /* warm both loops */
+  RUN one_block, SHORT
+  RUN two_blocks, SHORT
+
+  CHECK 1
+  RUN_DELTA one_block, SHORT, LONG
+  REPORT s5
+  REPORT s6
+  REPORT s7
+  EXPECT_RANGE s5, ROUNDS, ROUNDS + SLACK
+  CHECK 2
+  EXPECT_RANGE s6, ROUNDS - HIT_SLACK, ROUNDS + HIT_SLACK
+  CHECK 3
+  bnez s7, dgf_fail
+
+  CHECK 4
+  RUN_DELTA two_blocks, SHORT, LONG
+  REPORT s5
+  REPORT s6
+  REPORT s7
+  EXPECT_RANGE s5, 2 * ROUNDS, 2 * ROUNDS + SLACK
+  CHECK 5
+  EXPECT_RANGE s6, ROUNDS - HIT_SLACK, ROUNDS + HIT_SLACK
+  CHECK 6
+  bnez s7, dgf_fail
+  PASS
+
+  .option push
+  .option norvc
+  .balign 32
+one_block:
+  addi a0, a0, -1
+  bnez a0, one_block
+  ret
+
+  /* the loop enters its first block at the last word */
+  .balign 32
+two_blocks:
+  j 1f
+  .balign 32
+  .skip 28
+1:
+  addi a0, a0, -1
+  bnez a0, 1b
+  ret
+  .option pop
