@@ -68,6 +68,8 @@ TESTS_CORE_ONLY += lsu_split_perm_u_sv48
 TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 # micro-BTB events, loop rates and walk counts
 TESTS_CORE_ONLY += ubtb_loop_rate ubtb_alternating ubtb_disagree ubtb_smc ubtb_wrong_path_fault
+# ALU-BR select, timed with mcycle
+TESTS_CORE_ONLY += alubr_priority
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
