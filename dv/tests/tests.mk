@@ -70,6 +70,8 @@ TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 TESTS_CORE_ONLY += ubtb_loop_rate ubtb_alternating ubtb_disagree ubtb_smc ubtb_wrong_path_fault
 # ALU-BR select, timed with mcycle
 TESTS_CORE_ONLY += alubr_priority
+# a failed fill, which Spike cannot answer
+TESTS_CORE_ONLY += dr15_fill_error
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
