@@ -10,17 +10,18 @@
  *   head   a csrr becomes the ROB head while a straight run of younger
  *          ready branches, or a tight loop, offers ALU-BR a branch every
  *          cycle; the csrr must issue as in the control
- *   alu    a plain ALU micro-op, dispatched while the twin ALU queues hold
- *          micro-ops that wait for a divide, lands on ALU-BR among ready
- *          branches; a chain of multiplies that starts from it must end
- *          no more than four cycles after the control's
+ *   alu    a plain ALU micro-op, dispatched while the ALU queues hold
+ *          micro-ops that wait for a divide, can land on ALU-BR among
+ *          ready branches; a chain of multiplies that starts from it must
+ *          end no more than four cycles after the control's. The program
+ *          cannot see which queue took it, so the number of waiting
+ *          micro-ops is swept from 20 to 25.
  */
 #include "dgf_test.h"
 
 #define REPEATS       8
 #define PASSED_OVER   4
 #define LOOP_ROUNDS   64
-#define WAITERS       24
 #define CHAIN         32
 
 /* sum over REPEATS runs of routine, which returns cycles in a1, into reg */
@@ -53,8 +54,10 @@ main:
   call head_branches
   call head_control
   call head_loop
-  call alu_branches
-  call alu_control
+  .irp waiters, 20, 21, 22, 23, 24, 25
+  call alu_branches_\waiters
+  call alu_control_\waiters
+  .endr
 
   CHECK 1
   TIME s2, head_branches
@@ -69,13 +72,15 @@ main:
   LOG s3
   bltu s3, s2, dgf_fail
 
-  CHECK 3
-  TIME s2, alu_branches
-  TIME s3, alu_control
+  .irp waiters, 20, 21, 22, 23, 24, 25
+  CHECK \waiters
+  TIME s2, alu_branches_\waiters
+  TIME s3, alu_control_\waiters
   LOG s2
   LOG s3
   addi t0, s3, PASSED_OVER * REPEATS
   bltu t0, s2, dgf_fail
+  .endr
   PASS
 
 never:
@@ -114,19 +119,18 @@ head_loop:
   ret
 
 /*
- * WAITERS adds wait for a long divide in the ALU queues; the add after
- * them starts a chain of multiplies, which runs beside ready branches
+ * Adds that wait for a long divide fill the ALU queues; the add after them
+ * starts a chain of multiplies, which runs beside ready branches. Where it
+ * lands depends on how the waiting adds were spread, so the count of
+ * waiting adds is swept.
  */
-.macro ALU_CASE name, younger
+.macro ALU_CASE name, waiters, younger
   .balign 64
 \name:
   csrr a2, mcycle
   div t0, s7, s8
-  .rept WAITERS / 4
+  .rept \waiters
   add t1, t0, s9
-  add t2, t0, s9
-  add t3, t0, s9
-  add t4, t0, s9
   .endr
   addi a4, s9, 1
   .rept CHAIN
@@ -139,5 +143,7 @@ head_loop:
   ret
 .endm
 
-  ALU_CASE alu_branches, "bnez s0, never"
-  ALU_CASE alu_control, "addi t5, s0, 1"
+  .irp waiters, 20, 21, 22, 23, 24, 25
+  ALU_CASE alu_branches_\waiters, \waiters, "bnez s0, never"
+  ALU_CASE alu_control_\waiters, \waiters, "addi t5, s0, 1"
+  .endr
