@@ -11,18 +11,26 @@
  *          ready branches, or a tight loop, offers ALU-BR a branch every
  *          cycle; the csrr must issue as in the control
  *   alu    a plain ALU micro-op, dispatched while the ALU queues hold
- *          micro-ops that wait for a divide, can land on ALU-BR among
- *          ready branches; a chain of multiplies that starts from it must
- *          end no more than four cycles after the control's. The program
- *          cannot see which queue took it, so the number of waiting
- *          micro-ops is swept from 20 to 25.
+ *          adds that wait for a long divide, can land on ALU-BR, where
+ *          twelve younger ready branches arrive one a cycle from its own
+ *          dispatch cycle on. A chain of multiplies that starts from it
+ *          must end no more than four cycles a run later, against its
+ *          control, than the same case with no waiting adds, in which
+ *          the add goes to a twin queue. The divide outlasts the
+ *          branches, so no older micro-op on ALU-BR is ready beside the
+ *          add. The program cannot see which queue took the add, so the
+ *          number of waiting adds is swept, up to 18. From 20 on, ALU-BR
+ *          is nearly full of waiting adds, the branches and the
+ *          multiplies grouped with them are dispatched only as entries
+ *          free, and the chain is late whatever the select does.
  */
 #include "dgf_test.h"
 
 #define REPEATS       8
 #define PASSED_OVER   4
 #define LOOP_ROUNDS   64
-#define CHAIN         32
+#define BRANCHES      12
+#define CHAIN         24
 
 /* sum over REPEATS runs of routine, which returns cycles in a1, into reg */
 .macro TIME reg, routine
@@ -54,7 +62,7 @@ main:
   call head_branches
   call head_control
   call head_loop
-  .irp waiters, 20, 21, 22, 23, 24, 25
+  .irp waiters, 0, 8, 10, 12, 14, 16, 18
   call alu_branches_\waiters
   call alu_control_\waiters
   .endr
@@ -72,14 +80,23 @@ main:
   LOG s3
   bltu s3, s2, dgf_fail
 
-  .irp waiters, 20, 21, 22, 23, 24, 25
+  /* with no waiting adds the add goes to a twin queue: the offset of the branches alone */
+  CHECK 3
+  TIME s2, alu_branches_0
+  TIME s3, alu_control_0
+  LOG s2
+  LOG s3
+  sub s4, s2, s3
+  addi s4, s4, PASSED_OVER * REPEATS
+
+  .irp waiters, 8, 10, 12, 14, 16, 18
   CHECK \waiters
   TIME s2, alu_branches_\waiters
   TIME s3, alu_control_\waiters
   LOG s2
   LOG s3
-  addi t0, s3, PASSED_OVER * REPEATS
-  bltu t0, s2, dgf_fail
+  sub t0, s2, s3
+  blt s4, t0, dgf_fail
   .endr
   PASS
 
@@ -118,12 +135,7 @@ head_loop:
   sub a1, a3, a2
   ret
 
-/*
- * Adds that wait for a long divide fill the ALU queues; the add after them
- * starts a chain of multiplies, which runs beside ready branches. Where it
- * lands depends on how the waiting adds were spread, so the count of
- * waiting adds is swept.
- */
+/* a1 returns the cycles from before the divide to after the chain */
 .macro ALU_CASE name, waiters, younger
   .balign 64
 \name:
@@ -133,9 +145,12 @@ head_loop:
   add t1, t0, s9
   .endr
   addi a4, s9, 1
-  .rept CHAIN
+  .rept BRANCHES
   mul a4, a4, s10
   \younger
+  .endr
+  .rept CHAIN - BRANCHES
+  mul a4, a4, s10
   .endr
   add a5, a4, t1
   csrr a3, mcycle
@@ -143,7 +158,7 @@ head_loop:
   ret
 .endm
 
-  .irp waiters, 20, 21, 22, 23, 24, 25
+  .irp waiters, 0, 8, 10, 12, 14, 16, 18
   ALU_CASE alu_branches_\waiters, \waiters, "bnez s0, never"
   ALU_CASE alu_control_\waiters, \waiters, "addi t5, s0, 1"
   .endr
