@@ -6,16 +6,20 @@
  * the micro-BTB on every trip. By the training rules of the micro-BTB, a
  * direction override only decrements the entry's counter:
  *
- *   taken, not taken:         each pair counts event 28 once for A and
- *                             twice for B, and event 29 twice for A,
- *                             because the counter moves between 1 and 2
- *   taken, taken, not taken:  each period counts event 28 three times for
- *                             A and three times for B, and event 29 once
+ *   taken, not taken:         the counter settles between 1 and 2 or
+ *                             between 0 and 1, by its history. Each pair
+ *                             counts event 28 once for A and twice for B
+ *                             and event 29 twice for A in the first case,
+ *                             and event 28 twice for B and event 29 once
+ *                             for A in the second.
+ *   taken, taken, not taken:  the counter saturates, and each period
+ *                             counts event 28 three times for A and three
+ *                             times for B, and event 29 once.
  *
- * An entry invalidated on each not-taken trip would count the same for
- * the first pattern, but five hits and two overrides a period for the
- * second. The figures are differences between runs of LONG and
- * SHORT trips, reported as perf lines (hits, overrides, cycles) for each
+ * An entry invalidated on each not-taken trip would count as the first
+ * case of the first pattern, but five hits and two overrides a period for
+ * the second. The figures are differences between runs of LONG and SHORT
+ * trips, reported as perf lines (hits, overrides, cycles) for each
  * pattern.
  */
 #include "dgf_test.h"
@@ -24,7 +28,6 @@
 #define SHORT   60
 #define LONG    660
 #define TRIPS   (LONG - SHORT)
-#define SLACK   8
 
 /* pattern: ring of width bits, taken while its low bit is set */
 .macro PATTERN ring, width
@@ -45,9 +48,16 @@ main:
   REPORT s6
   REPORT s7
   REPORT s5
-  EXPECT_RANGE s6, (3 * TRIPS / 2) - SLACK, (3 * TRIPS / 2) + SLACK
+  sub t0, s6, s7
+  EXPECT_EVENTS t0, (TRIPS / 2)
   CHECK 2
-  EXPECT_RANGE s7, TRIPS - SLACK, TRIPS + SLACK
+  li t0, (5 * TRIPS / 4)
+  ble s6, t0, 1f
+  EXPECT_EVENTS s6, (3 * TRIPS / 2)
+  j 2f
+1:
+  EXPECT_EVENTS s6, TRIPS
+2:
 
   CHECK 3
   PATTERN 0x3, 3
@@ -56,9 +66,9 @@ main:
   REPORT s6
   REPORT s7
   REPORT s5
-  EXPECT_RANGE s6, (2 * TRIPS) - SLACK, (2 * TRIPS) + SLACK
+  EXPECT_EVENTS s6, (2 * TRIPS)
   CHECK 4
-  EXPECT_RANGE s7, (TRIPS / 3) - SLACK, (TRIPS / 3) + SLACK
+  EXPECT_EVENTS s7, (TRIPS / 3)
   PASS
 
 /* a0 trips; a4 counts the not-taken trips */

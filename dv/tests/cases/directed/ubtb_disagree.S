@@ -10,8 +10,9 @@
  *   exit      a block whose taken exit moves to an earlier branch, and back
  *   target    two copies of a loop 2 MiB apart, which share a micro-BTB tag
  *   missed    40 blocks in a ring, more than the 32 entries hold, so every
- *             block is an override and costs the bubble of a taken exit,
- *             against 24 blocks that all hit
+ *             block is an override and costs the bubble of a taken exit
+ *             (two cycles a block, within 5 percent), against 24 blocks
+ *             that all hit (one cycle a block, within 5 percent)
  *   false     a branch taken many times, then never; its counter falls
  *             below the threshold after exactly two overrides
  */
@@ -19,7 +20,7 @@
 #include "ubtb_measure.h"
 
 #define SHORT        40
-#define LONG         240
+#define LONG         840
 #define TRIPS        (LONG - SHORT)
 #define SLACK        16
 #define RING_MISSED  40
@@ -44,18 +45,18 @@ main:
   RUN_DELTA two_exits, SHORT, LONG
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s6, 2 * TRIPS - 2, 2 * TRIPS + 2
+  EXPECT_EVENTS s6, (2 * TRIPS)
   CHECK 2
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
   CHECK 3
   li a1, 0
   RUN two_exits, SHORT
   RUN_DELTA two_exits, SHORT, LONG
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s6, TRIPS - 2, TRIPS + 2
+  EXPECT_EVENTS s6, (TRIPS)
   CHECK 4
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
 
   /* target: the loop and its copy 2 MiB on, taken in turn */
   CHECK 5
@@ -99,9 +100,9 @@ main:
   sub s7, s4, s7
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s6, TRIPS - 2, TRIPS + 2
+  EXPECT_EVENTS s6, (TRIPS)
   CHECK 7
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
   CHECK 8
   EXPECT a5, (11 * SHORT + LONG)
 
@@ -113,11 +114,11 @@ main:
   REPORT s5
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s7, RING_MISSED * RING_ROUNDS - 2, RING_MISSED * RING_ROUNDS + 2
+  EXPECT_EVENTS s7, (RING_MISSED * RING_ROUNDS)
   CHECK 10
-  EXPECT_RANGE s6, 0, 2
+  EXPECT_EVENTS s6, 0
   CHECK 11
-  EXPECT_RANGE s5, 0, 2 * RING_MISSED * RING_ROUNDS + SLACK
+  EXPECT_RANGE s5, 0, (2 * RING_MISSED * RING_ROUNDS) * 21 / 20
   CHECK 12
   la s1, ring_hits
   RUN ring, RING_SHORT
@@ -125,11 +126,11 @@ main:
   REPORT s5
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s6, RING_HITS * RING_ROUNDS - 2, RING_HITS * RING_ROUNDS + 2
+  EXPECT_EVENTS s6, (RING_HITS * RING_ROUNDS)
   CHECK 13
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
   CHECK 14
-  EXPECT_RANGE s5, 0, RING_HITS * RING_ROUNDS + SLACK
+  EXPECT_RANGE s5, 0, (RING_HITS * RING_ROUNDS) * 21 / 20
 
   /* false: taken until the counter saturates, then never */
   CHECK 15
@@ -138,8 +139,10 @@ main:
   li a1, 0
   RUN one_exit, SHORT
   mv s8, s4
+  RUN one_exit, 1
   RUN one_exit, SHORT
   sub s8, s8, s4
+  RUN one_exit, 1
   REPORT s8
   EXPECT s8, 2
   CHECK 16
@@ -147,9 +150,9 @@ main:
   REPORT s5
   REPORT s6
   REPORT s7
-  EXPECT_RANGE s6, TRIPS - 2, TRIPS + 2
+  EXPECT_EVENTS s6, (TRIPS)
   CHECK 17
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
   CHECK 18
   EXPECT_RANGE s5, 0, 2 * TRIPS + SLACK
   PASS

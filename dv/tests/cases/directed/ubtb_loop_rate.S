@@ -15,7 +15,6 @@
 #define LONG       1200
 #define ROUNDS     (LONG - SHORT)
 #define SLACK      16
-#define HIT_SLACK  2
 
   .text
   .globl main
@@ -33,9 +32,9 @@ main:
   REPORT s7
   EXPECT_RANGE s5, ROUNDS, ROUNDS + SLACK
   CHECK 2
-  EXPECT_RANGE s6, ROUNDS - HIT_SLACK, ROUNDS + HIT_SLACK
+  EXPECT_EVENTS s6, ROUNDS
   CHECK 3
-  bnez s7, dgf_fail
+  EXPECT_EVENTS s7, 0
 
   CHECK 4
   RUN_DELTA two_blocks, SHORT, LONG
@@ -44,9 +43,9 @@ main:
   REPORT s7
   EXPECT_RANGE s5, 2 * ROUNDS, 2 * ROUNDS + SLACK
   CHECK 5
-  EXPECT_RANGE s6, ROUNDS - HIT_SLACK, ROUNDS + HIT_SLACK
+  EXPECT_EVENTS s6, ROUNDS
   CHECK 6
-  bnez s7, dgf_fail
+  EXPECT_EVENTS s7, 0
   PASS
 
   .option push

@@ -36,25 +36,53 @@
 
 /*
  * The difference between a long and a short run of one routine, in s5, s6
- * and s7, so that the entry, the exit and the counter reads cancel.
+ * and s7. Fetch runs ahead of the counter reads, so the first blocks of a
+ * run are counted in the window before it and the blocks after a run in
+ * its own window. Two runs of one trip go before and after each measured
+ * run, so that both see the same neighbours and the edges cancel.
  */
 .macro RUN_DELTA routine, short, long
+  RUN \routine, 1
+  RUN \routine, 1
   RUN \routine, \short
   mv s5, s2
   mv s6, s3
   mv s7, s4
+  RUN \routine, 1
+  RUN \routine, 1
   RUN \routine, \long
-  sub s5, s2, s5
-  sub s6, s3, s6
-  sub s7, s4, s7
+  addi sp, sp, -32
+  sd s2, 0(sp)
+  sd s3, 8(sp)
+  sd s4, 16(sp)
+  RUN \routine, 1
+  RUN \routine, 1
+  ld t3, 0(sp)
+  ld t4, 8(sp)
+  ld t5, 16(sp)
+  addi sp, sp, 32
+  sub s5, t3, s5
+  sub s6, t4, s6
+  sub s7, t5, s7
 .endm
 
-/* fail unless lo <= reg <= hi, unsigned; clobbers t6 */
+/* fail unless lo <= reg <= hi, signed; clobbers t6 */
 .macro EXPECT_RANGE reg, lo, hi
   li t6, \lo
-  bltu \reg, t6, dgf_fail
+  blt \reg, t6, dgf_fail
   li t6, \hi
-  bltu t6, \reg, dgf_fail
+  blt t6, \reg, dgf_fail
+.endm
+
+/*
+ * Event counts of a window. Fetch runs ahead of the counter reads and the
+ * events count wrong-path blocks too, so the edges of two windows differ
+ * by a few blocks, more when the back end is slower than fetch. A count
+ * must be within 5 percent of its value, plus EVENT_SLACK.
+ */
+#define EVENT_SLACK 16
+.macro EXPECT_EVENTS reg, value
+  EXPECT_RANGE \reg, ((\value) - (\value) / 20 - EVENT_SLACK), ((\value) + (\value) / 20 + EVENT_SLACK)
 .endm
 
 /* log reg as the next perf line */

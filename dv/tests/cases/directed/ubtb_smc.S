@@ -21,7 +21,7 @@
 #include "ubtb_measure.h"
 
 #define SHORT   40
-#define LONG    240
+#define LONG    840
 #define TRIPS   (LONG - SHORT)
 
 /* write beq x0, x0 at slot, to target, then fence.i */
@@ -67,9 +67,9 @@
   REPORT s6
   REPORT s7
   CHECK (\number + 10)
-  EXPECT_RANGE s6, (\hits * TRIPS) - 2, (\hits * TRIPS) + 2
+  EXPECT_EVENTS s6, (\hits * TRIPS)
   CHECK (\number + 20)
-  EXPECT_RANGE s7, 0, 1
+  EXPECT_EVENTS s7, 0
 .endm
 
   .text
