@@ -160,4 +160,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for, programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
 - The micro-BTB is not built in this tree, so the programs that measure it fail (`make test`: core_ubtb_loop_rate, core_ubtb_alternating, core_ubtb_disagree, core_ubtb_smc, listed in `dv/known_failures.txt`). They compute what the reference model does, and fail only on their event counts and loop rates.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, one bubble each, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
+- Two top-level programs cannot see whether they reached the case they aim at: dr15_fill_writeback sweeps the time at which a dirty line is evicted after its fill, but cannot tell whether a write-back met a fill still in the L2's fill buffer, and alubr_priority sweeps the number of adds waiting in the ALU queues, but cannot tell whether the timed add was taken by ALU-BR.
+- The memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
