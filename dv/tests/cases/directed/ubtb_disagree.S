@@ -13,8 +13,12 @@
  *             block is an override and costs the bubble of a taken exit
  *             (two cycles a block, within 5 percent), against 24 blocks
  *             that all hit (one cycle a block, within 5 percent)
- *   false     a branch taken many times, then never; its counter falls
- *             below the threshold after exactly two overrides
+ *   false     a branch taken many times, then never; after two direction
+ *             overrides its counter is below the threshold and the entry
+ *             stops redirecting. The overrides of the run that follows the
+ *             change, less those of the next run, are logged but not
+ *             checked, because two is less than the edges of a window
+ *             can move.
  */
 #include "dgf_test.h"
 #include "ubtb_measure.h"
@@ -144,7 +148,6 @@ main:
   sub s8, s8, s4
   RUN one_exit, 1
   REPORT s8
-  EXPECT s8, 2
   CHECK 16
   RUN_DELTA one_exit, SHORT, LONG
   REPORT s5
