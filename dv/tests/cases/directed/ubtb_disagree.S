@@ -15,7 +15,8 @@
  *             that all hit (one cycle a block, within 5 percent)
  *   false     a branch taken many times, then never; after two direction
  *             overrides its counter is below the threshold and the entry
- *             stops redirecting. The overrides of the run that follows the
+ *             stops redirecting, so the loop runs as fast as a copy whose
+ *             branch was never taken. The overrides of the run that follows the
  *             change, less those of the next run, are logged but not
  *             checked, because two is less than the edges of a window
  *             can move.
@@ -157,7 +158,13 @@ main:
   CHECK 17
   EXPECT_EVENTS s7, 0
   CHECK 18
-  EXPECT_RANGE s5, 0, 2 * TRIPS + SLACK
+  mv s8, s5
+  li a1, 0
+  RUN one_exit_fresh, SHORT
+  RUN_DELTA one_exit_fresh, SHORT, LONG
+  REPORT s5
+  add t0, s5, SLACK
+  blt t0, s8, dgf_fail
   PASS
 
   .option push
@@ -220,8 +227,9 @@ ring:
   RING_OF ring_hits, RING_HITS
 
 /* a0 trips of a branch that ends its block, taken while a1 is set */
+.macro ONE_EXIT name
   .balign 32
-one_exit:
+\name:
   li a4, 0
   j 1f
   .balign 32
@@ -233,4 +241,8 @@ one_exit:
 2:
   bnez a0, 1b
   ret
+.endm
+
+  ONE_EXIT one_exit
+  ONE_EXIT one_exit_fresh
   .option pop
