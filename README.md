@@ -159,4 +159,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
+- By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, one bubble each, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
+- Two top-level programs cannot see whether they reached the case they aim at: dr15_fill_writeback sweeps the time at which a dirty line is evicted after its fill, but cannot tell whether a write-back met a fill still in the L2's fill buffer, and alubr_priority sweeps the number of adds waiting in the ALU queues, but cannot tell whether the timed add was taken by ALU-BR.
+- The memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
