@@ -353,7 +353,7 @@ Counters
    * - ``mhpmevent3`` to ``mhpmevent8``
      - 323 to 328
      - 0
-     - Event selector, fully writable. Values 1 to 27 select the events
+     - Event selector, fully writable. Values 1 to 29 select the events
        below, and every other value counts nothing.
    * - ``mhpmevent9`` to ``mhpmevent31``
      - 329 to 33F
@@ -442,6 +442,11 @@ the reference model, which takes their values from the core.
      - Cycle in which dispatch stalls on a full ROB.
    * - 27
      - Cycle in which dispatch stalls on a full LQ or SQ.
+   * - 28
+     - Micro-BTB hit that selects the next fetch block's address.
+   * - 29
+     - Override by the full predictor of the micro-BTB's prediction or
+       miss.
 
 Physical memory protection
 --------------------------

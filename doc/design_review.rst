@@ -136,6 +136,27 @@ Findings
        gates that block's array reads.
      - Array-enable check in the front-end test, synthesis timing of the
        fetch unit
+   * - DR-14
+     - A micro-BTB looked up in P0 puts P2's redirect, the first-taken
+       pick, the compare with the micro-BTB's guess, P0's multiplexer and
+       a 32-entry compare and select in one cycle, about 3.5 to 4 ns. A
+       loop of one block also allocates its block twice.
+     - high
+     - The micro-BTB is looked up in P1 from the block address register,
+       and its hit selects P0's address in that cycle. Redirects and P2's
+       override enter only the last level of P0's multiplexer. P2 trains
+       from its own compare with the current entries, so an allocation
+       never makes a second entry for one block address.
+     - ``make synth`` of the fetch unit and of the core; loop rates of
+       ``make measure``; ``dgf_fetch_chk`` (no two valid entries match)
+   * - DR-22
+     - An alternating branch held in the micro-BTB is overridden and
+       invalidated on every not-taken trip, so its counter never acts and
+       every trip pays a bubble.
+     - low
+     - A direction override decrements the entry's counter, and only a
+       wrong exit or target invalidates it.
+     - Events 28 and 29 on the alternating branch of ``tb_fetch``
 
 Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
 the AXI interconnect, a back-end redirect starts P0 and F1 together, the

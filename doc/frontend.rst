@@ -23,11 +23,26 @@ handshakes at each unit boundary.
      - Cycle
      - Unit
      - Work
-   * - P0 to P2
+   * - P0
      - before F1
      - dgf_fetch
-     - Select the block address, read the predictor arrays, resolve the
-       exit and write the FTQ.
+     - Select the next block address and history, and address the
+       predictor arrays. The address is, in rising priority, the next
+       block in order, the target of a micro-BTB hit in P1, and last a
+       redirect or P2's override.
+   * - P1
+     - before F1
+     - dgf_fetch
+     - Read and compare the BTB, direction and indirect arrays, take the
+       FTQ entry, and look up the micro-BTB with the block address
+       register. A hit at or above its threshold selects P0's address in
+       the same cycle.
+   * - P2
+     - before F1
+     - dgf_fetch
+     - Resolve the exit and target, write the prediction into the FTQ,
+       compare it with the micro-BTB's, override on a disagreement, and
+       train the micro-BTB.
    * - F1
      - 0
      - dgf_icache
@@ -113,8 +128,9 @@ Predictor
 The predictor looks up one block a cycle. In P0 it forms the array addresses
 from the block address and the speculative global history, in P1 the arrays
 are read and compared, and in P2 the exit and target are chosen and the block
-is written into the FTQ. A predicted-taken exit sends its target to P0 in
-P2, which leaves one bubble.
+is written into the FTQ. A predicted-taken exit that the micro-BTB
+launched from P1 costs no cycle. Any other predicted-taken exit sends its
+target to P0 in P2, which leaves one bubble.
 
 A 32-bit branch whose first halfword is the last of a block straddles into
 the next block. It is kept in the BTB of its first block at offset 15, with
@@ -130,6 +146,134 @@ address alone, and one FTQ entry is kept free for this case. P0 counts a stub
 that takes its entry in the current cycle as it counts a block in P1, so a
 block launched beside the stub still finds an entry free if it straddles in
 turn.
+
+Micro-BTB
+---------
+
+The micro-BTB lets a predicted-taken exit launch its target in the cycle
+after its own block, with no bubble. It is a fully associative table of 32
+entries, each holding the fields below. It holds direct exits only
+(conditional branches, jumps and calls whose target is in the BTB) that end
+inside their block. Returns, indirect jumps and branches that straddle into
+the next block are never allocated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Field
+     - Bits
+     - Content
+   * - valid
+     - 1
+     - Entry in use. Cleared by reset.
+   * - tag
+     - 16
+     - Block address bits ``b[15:0]``. Blocks 2 MiB apart share a tag.
+   * - exit
+     - 4
+     - Halfword offset of the exit's last halfword in the block.
+   * - target
+     - 47
+     - Halfword address of the exit's target.
+   * - counter
+     - 2
+     - Confidence. The entry redirects only at 2 or 3.
+
+An entry hits in P1 when it is valid, its tag equals the block's
+``b[15:0]``, and its exit is at or after the block's start offset, so a
+block entered past the exit does not hit. A hit whose counter is 2 or 3
+redirects. P0 then takes the entry's target as the next block address in
+the same cycle, and its history is the P1 block's history with the exit's
+two bits shifted in, exactly as P2 would shift them for that exit and
+target. A redirect from the back end or decode and P2's override enter
+only the last level of P0's multiplexer, so they take priority over a hit
+in the same cycle. The hit is then dropped and the P1 block with it.
+
+P2 resolves the block with the full predictor and compares the result with
+what the micro-BTB did. P2 agrees when the micro-BTB redirected and P2
+predicts a taken conditional branch, jump or call, not straddling, at the
+same exit and with the same target. Every other case in which P2 predicts
+a taken exit, or in which the micro-BTB redirected, is an override:
+
+* the micro-BTB redirected and P2 predicts a different exit;
+* the micro-BTB redirected to a different target than P2's;
+* the micro-BTB did not redirect and P2 predicts a taken exit;
+* the micro-BTB redirected and P2 predicts no taken exit.
+
+An override squashes the block in P1 and sends P0 P2's target, or the next
+block in order when P2 predicts no taken exit, with the history P2
+computes for that block. This is the same one bubble that a taken exit
+costs without a micro-BTB. When P2 predicts a branch that straddles into
+the next block and the micro-BTB redirected, the block in P1 is not the
+one in order, so it is squashed and the stub is made from the next block
+address alone, as when P1 is empty. The return stack is pushed and popped
+in P2 for every taken exit, whether the micro-BTB redirected or not, so a
+hit implies no return-stack state of its own.
+
+P2 also trains the micro-BTB, from its own compare of the block address
+with the entries as they are in P2, which includes a write made in the
+cycle before. An entry matches for training when its valid bit and tag
+match the block. The rules are applied in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Case in P2
+     - Action
+   * - A matching entry's exit is before the block's start offset
+     - None.
+   * - A matching entry, P2 predicts a taken exit with the same exit and
+       target
+     - Counter incremented, saturating at 3.
+   * - A matching entry, P2 predicts no taken exit
+     - Counter decremented, saturating at 0 (a direction override).
+   * - A matching entry, P2 predicts a taken exit with another exit or
+       target, or of a kind the micro-BTB does not hold
+     - Entry invalidated.
+   * - No matching entry, P2 predicts a taken conditional branch, jump or
+       call that does not straddle
+     - Entry allocated with counter 2.
+
+An allocation takes the lowest-numbered invalid entry, or when all are
+valid the entry named by a round-robin pointer, which then advances. A
+block address therefore never has two matching entries, because an entry
+is only allocated after a compare that sees every earlier write. Stub
+blocks and blocks whose prediction is squashed by a redirect in P2 train
+nothing.
+
+The micro-BTB keeps its entries across a flush from commit, a back-end or
+decode redirect, ``fence.i``, a ``satp`` write and ``sfence.vma``. Its
+entries are virtually addressed predictions, like those of the BTB, which
+these events do not clear either. Every hit is checked by P2 against the
+BTB and the direction predictor one cycle later, so a stale entry costs at
+most the one bubble of an override, and fetch never follows a path that
+the full predictor would not. Decode and the branch unit correct the full
+prediction as they do without a micro-BTB. A redirect in the cycle of a
+hit wins P0 and the hit block never reaches P2, so it trains nothing.
+
+The figures below come from ``make measure``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure (``make measure``)
+     - Result
+     - Target
+   * - Loop of one block, cycles a round
+     - not yet measured
+     - 1
+   * - Loop of two blocks, cycles a round
+     - not yet measured
+     - 2
+   * - matmul inner loop, cycles a round
+     - not yet measured
+     - 2
+
+Arrays and history
+------------------
 
 The global history is a 32-bit path history. Every predicted-taken exit
 shifts two bits in at the low end, computed from the byte address ``e`` of
@@ -314,7 +458,12 @@ Events
 ------
 
 dgf_fetch drives the front-end events of the performance counters (events 9
-to 14 and 25 of the CSR chapter). A committed jalr or return is counted when
+to 14, 25, 28 and 29 of the CSR chapter). Events 28 and 29 count in P1 and
+P2, also for blocks on a wrong path. Event 28 counts a micro-BTB hit in a
+cycle in which it selects P0's address, whether or not P0 launches a block
+in that cycle. Event 29 counts an override by P2 of any of the four kinds
+above. A loop of one block that runs from the micro-BTB counts event 28
+once a round and event 29 never. A committed jalr or return is counted when
 its branch record trains the predictor, which happens in order a few cycles
 after commit, and it counts as a hit when it was not mispredicted at
 resolution. A gated block is counted when it passes from P1 to P2. The
