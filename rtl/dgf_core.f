@@ -52,6 +52,8 @@ rtl/fetch/dgf_fetch_filter.sv
 rtl/fetch/dgf_fetch_ras.sv
 rtl/fetch/dgf_fetch_records.sv
 rtl/fetch/dgf_fetch_train.sv
+rtl/fetch/dgf_fetch_ubtb.sv
+rtl/fetch/dgf_fetch_ftq.sv
 rtl/icache/dgf_icache.sv
 rtl/icache/dgf_icache_refill.sv
 rtl/decode/dgf_decode.sv

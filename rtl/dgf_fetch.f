@@ -16,4 +16,6 @@ rtl/fetch/dgf_fetch_ras.sv
 rtl/fetch/dgf_fetch_filter.sv
 rtl/fetch/dgf_fetch_records.sv
 rtl/fetch/dgf_fetch_train.sv
+rtl/fetch/dgf_fetch_ubtb.sv
+rtl/fetch/dgf_fetch_ftq.sv
 rtl/fetch/dgf_fetch.sv

@@ -10,9 +10,9 @@ bind dgf_fetch dgf_fetch_chk u_fetch_checker (
     .record_ready      (predict.record_ready),
     .records_full      (records_full),
     .ftq_used          (used),
-    .ftq_head          (head),
-    .ftq_send          (send),
-    .ftq_tail          (tail),
+    .ftq_head          (u_ftq.head),
+    .ftq_send          (u_ftq.send),
+    .ftq_tail          (u_ftq.tail),
     .p0_launch         (p0_launch),
     .p0_gated          (p0_gated),
     .btb_read          (btb_read),
@@ -26,5 +26,9 @@ bind dgf_fetch dgf_fetch_chk u_fetch_checker (
     .p2_slot           (p2_slot),
     .release_valid     (predict.release_valid),
     .release_ftq       (predict.release_ftq),
-    .release_has_branch(predict.release_has_branch)
+    .release_has_branch(predict.release_has_branch),
+    .ubtb_valid        (u_ubtb.valid),
+    .ubtb_entries      (u_ubtb.entries),
+    .ubtb_redirect     (events.ubtb_redirect),
+    .ubtb_override     (events.ubtb_override)
 );

@@ -1,34 +1,39 @@
 module dgf_fetch_chk
   import dgf_pkg::*;
+  import dgf_fetch_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        ftq_valid,
-    input logic                        ftq_ready,
-    input vaddr_t                      ftq_pc,
-    input ftq_idx_t                    ftq_index,
-    input logic                        ftq_flush,
-    input logic     [DECODE_WIDTH-1:0] record_valid,
-    input logic     [DECODE_WIDTH-1:0] record_ready,
-    input logic                        records_full,
-    input logic     [     FTQ_IDX_W:0] ftq_used,
-    input logic     [     FTQ_IDX_W:0] ftq_head,
-    input logic     [     FTQ_IDX_W:0] ftq_send,
-    input logic     [     FTQ_IDX_W:0] ftq_tail,
-    input logic                        p0_launch,
-    input logic                        p0_gated,
-    input logic                        btb_read,
-    input logic                        train_grant,
-    input logic                        p2_taken,
-    input logic                        any_redirect,
-    input logic                        space_ok,
-    input logic                        p1_valid,
-    input logic                        p1_gated,
-    input logic                        p2_live,
-    input ftq_idx_t                    p2_slot,
-    input logic                        release_valid,
-    input ftq_idx_t                    release_ftq,
-    input logic                        release_has_branch
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           ftq_valid,
+    input logic                           ftq_ready,
+    input vaddr_t                         ftq_pc,
+    input ftq_idx_t                       ftq_index,
+    input logic                           ftq_flush,
+    input logic        [DECODE_WIDTH-1:0] record_valid,
+    input logic        [DECODE_WIDTH-1:0] record_ready,
+    input logic                           records_full,
+    input logic        [     FTQ_IDX_W:0] ftq_used,
+    input logic        [     FTQ_IDX_W:0] ftq_head,
+    input logic        [     FTQ_IDX_W:0] ftq_send,
+    input logic        [     FTQ_IDX_W:0] ftq_tail,
+    input logic                           p0_launch,
+    input logic                           p0_gated,
+    input logic                           btb_read,
+    input logic                           train_grant,
+    input logic                           p2_taken,
+    input logic                           any_redirect,
+    input logic                           space_ok,
+    input logic                           p1_valid,
+    input logic                           p1_gated,
+    input logic                           p2_live,
+    input ftq_idx_t                       p2_slot,
+    input logic                           release_valid,
+    input ftq_idx_t                       release_ftq,
+    input logic                           release_has_branch,
+    input logic        [UBTB_ENTRIES-1:0] ubtb_valid,
+    input ubtb_entry_t [UBTB_ENTRIES-1:0] ubtb_entries,
+    input logic                           ubtb_redirect,
+    input logic                           ubtb_override
 );
 
   // icache handshake
@@ -94,5 +99,29 @@ module dgf_fetch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (release_valid && release_has_branch) |-> !gated_entry[release_ftq])
   else $error("a block with a branch was predicted under the branch-free filter");
+
+  // micro-btb: one entry at most for each tag
+  logic ubtb_duplicate;
+
+  always_comb begin
+    ubtb_duplicate = 1'b0;
+    for (int i = 0; i < UBTB_ENTRIES; i++) begin
+      for (int j = i + 1; j < UBTB_ENTRIES; j++) begin
+        if (ubtb_valid[i] && ubtb_valid[j] && (ubtb_entries[i].tag == ubtb_entries[j].tag)) begin
+          ubtb_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ubtb_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !ubtb_duplicate)
+  else $error("two valid micro-btb entries match one block address");
+
+  c_ubtb_redirect :
+  cover property (@(posedge clk) disable iff (!rst_n) ubtb_redirect);
+
+  c_ubtb_override :
+  cover property (@(posedge clk) disable iff (!rst_n) ubtb_override);
 
 endmodule

@@ -14,23 +14,7 @@ module dgf_fetch
           dgf_event_if.fetch                 events
 );
 
-  localparam int FtqPointerWidth = FTQ_IDX_W + 1;
   localparam int WaitLimit = 3;
-
-  typedef logic [FtqPointerWidth-1:0] ftq_pointer_t;
-
-  // one fetch-target queue entry
-  typedef struct packed {
-    logic                 pc_invalid;
-    target_t              pc;
-    logic                 pred_valid;
-    logic                 pred_taken;
-    offset_t              pred_offset;
-    target_t              pred_target;
-    hist_t                hist;
-    logic [RAS_IDX_W-1:0] ras_pointer;
-    target_t              ras_top;
-  } ftq_entry_t;
 
   // a branch candidate of the block in p1 and p2
   typedef struct packed {
@@ -59,8 +43,7 @@ module dgf_fetch
 
   // decode repair
   ftq_entry_t decode_entry;
-  ftq_idx_t meta_index;
-  ftq_entry_t meta_entry;
+  ftq_entry_t record_entry;
   target_t decode_end;
   hist_t decode_hist;
 
@@ -113,15 +96,36 @@ module dgf_fetch
 
   logic redirect_waiting;
 
+  // micro-btb
+  logic ubtb_hit;
+  offset_t ubtb_exit;
+  target_t ubtb_target;
+  logic p1_ubtb_redirect;
+  vaddr_t early_pc;
+  hist_t early_hist;
+  logic p2_ubtb_redirected;
+  logic p2_ubtb_same;
+  logic p2_holdable;
+  logic p2_agree;
+  logic p2_override;
+  logic p2_keep_p1;
+  vaddr_t p2_next_pc;
+  vaddr_t p2_sequential_pc;
+  logic p2_invalid;
+  hist_t p2_hist;
+
   // p2
   logic p2_valid;
   block_t p2_block;
+  block_t p2_next_block;
   ftq_idx_t p2_slot;
   logic p2_stub;
   logic p2_straddle;
   logic p2_exit_taken;
   logic p2_hit;
   target_t p2_btb_target;
+  logic p2_indirect_hit;
+  target_t p2_indirect_target;
   logic p2_live;
   logic p2_taken;
   offset_t p2_exit;
@@ -170,13 +174,15 @@ module dgf_fetch
   target_t ras_repair_link;
 
   // fetch-target queue
-  ftq_entry_t entries[FTQ_DEPTH];
-  ftq_pointer_t head;
-  ftq_pointer_t send;
-  ftq_pointer_t tail;
+  ftq_idx_t tail_index;
   ftq_pointer_t used;
-  ftq_pointer_t redirect_slot;
-  logic send_from_p1;
+  ftq_idx_t redirect_index;
+  target_t prediction_read_target;
+  // released blocks, taken from decode into registers
+  logic release_valid_q;
+  ftq_idx_t release_ftq_q;
+  logic release_has_branch_q;
+
   // a released block trains the filter from its address and prediction alone
   /* verilator lint_off UNUSEDSIGNAL */
   ftq_entry_t release_entry;
@@ -185,6 +191,17 @@ module dgf_fetch
   // branch records
   logic record_allocate;
   record_t allocate_record;
+  brq_idx_t record_write_index;
+  logic [DECODE_WIDTH-1:0] taken_lanes;
+  logic [DECODE_WIDTH-1:0] pending_lanes;
+  logic pending_record;
+  ftq_idx_t pending_ftq;
+  logic [DECODE_WIDTH-1:0][OFFSET_W-1:0] lane_offset;
+  logic [DECODE_WIDTH-1:0] lane_straddle;
+  logic [DECODE_WIDTH-1:0] lane_jalr;
+  logic [DECODE_WIDTH-1:0] lane_call;
+  logic [DECODE_WIDTH-1:0] lane_return;
+  logic [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] lane_ftq;
   logic records_full;
   brq_idx_t allocate_index;
   logic train_available;
@@ -220,10 +237,6 @@ module dgf_fetch
   logic bimodal_write_raw;
   logic [TABLES-1:0] tagged_write_raw;
   logic indirect_write_raw;
-
-  function automatic ftq_pointer_t pointer_of(ftq_idx_t index, ftq_pointer_t base);
-    return {(index >= base[FTQ_IDX_W-1:0]) ? base[FTQ_IDX_W] : ~base[FTQ_IDX_W], index};
-  endfunction
 
   function automatic vaddr_t pc_of(target_t target);
     vaddr_t pc;
@@ -287,7 +300,7 @@ module dgf_fetch
 
     dgf_clock_gate u_gate (
         .clk        (clk),
-        .enable     (record_allocate && (allocate_index == brq_idx_t'(r))),
+        .enable     (record_allocate && (record_write_index == brq_idx_t'(r))),
         .test_enable(1'b0),
         .gated_clk  (record_clk)
     );
@@ -320,7 +333,7 @@ module dgf_fetch
   end
 
   // decode repair from the redirecting block's entry
-  assign decode_entry = meta_entry;
+
   assign decode_end = predict.redirect_link.addr[VADDR_W-1:1] -
       target_t'({predict.redirect_straddle, !predict.redirect_straddle});
   assign decode_hist = predict.redirect_taken ? push_history(
@@ -334,11 +347,19 @@ module dgf_fetch
     else if (branch.valid && branch.mispredict && branch.record_valid) hist_base = mispredict_hist;
     else if (decode_redirect) hist_base = decode_hist;
     else hist_base = hist_q;
-    if (p2_taken && !any_redirect) begin
-      p0_hist = push_history(hist_base, {p2_block, p2_exit}, p2_target);
+
+    // a hit in p1 shifts in the same bits as p2 would for its exit and target
+    if (p1_ubtb_redirect) begin
+      early_hist =
+          push_history(hist_q, {p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W], ubtb_exit}, ubtb_target);
     end else begin
-      p0_hist = hist_base;
+      early_hist = hist_q;
     end
+
+    if (any_redirect) p0_hist = hist_base;
+    else if (p2_override && p2_hit) p0_hist = push_history(p2_hist, {p2_block, p2_exit}, p2_target);
+    else if (p2_override) p0_hist = p2_hist;
+    else p0_hist = early_hist;
   end
 
   always_ff @(posedge clk) begin
@@ -350,7 +371,6 @@ module dgf_fetch
   end
 
   // p0: pick the next block
-  assign used = tail - head;
   // one entry is kept back for a stub that follows a block whose p1 successor was not launched.
   // a stub taking its entry in this cycle counts like a block in p1, because the block launched
   // beside it can straddle in turn and then needs the entry kept back.
@@ -359,17 +379,21 @@ module dgf_fetch
       ftq_pointer_t'(FTQ_DEPTH - 1);
   assign p0_wants = any_redirect || space_ok;
 
+  // the micro-btb hit selects first, so redirects and p2's override pass one level only
+  assign p1_ubtb_redirect = p1_valid && ubtb_hit;
+  assign early_pc = p1_ubtb_redirect ? pc_of(ubtb_target) : next_pc_q;
+
   always_comb begin
     if (any_redirect) p0_pc = redirect_pc;
-    else if (p2_taken) p0_pc = p2_target_pc;
-    else p0_pc = next_pc_q;
+    else if (p2_override) p0_pc = p2_next_pc;
+    else p0_pc = early_pc;
   end
 
   assign p0_launch = p0_wants && !train_grant;
   assign p0_prealloc = any_redirect;
   // the filter is looked up with the next block in order, which sits in a register from the
   // cycle before, so only the taken and redirect checks come late
-  assign p0_gated = filter_hit && !any_redirect && !p2_taken &&
+  assign p0_gated = filter_hit && !any_redirect && !p2_override && !p1_ubtb_redirect &&
       (next_pc_q.addr[FETCH_OFFSET_W-1:0] == '0);
   assign p0_lookup = lookup_of(p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W], p0_hist, 1'b1);
 
@@ -379,7 +403,7 @@ module dgf_fetch
     end else if (p0_launch) begin
       next_pc_q.invalid <= p0_pc.invalid;
       next_pc_q.addr    <= {p0_pc.addr[VADDR_W-1:FETCH_OFFSET_W] + 1'b1, {FETCH_OFFSET_W{1'b0}}};
-    end else if (any_redirect || p2_taken) begin
+    end else if (any_redirect || p2_override || p1_ubtb_redirect) begin
       next_pc_q <= p0_pc;
     end
   end
@@ -438,9 +462,16 @@ module dgf_fetch
     p1_pc       <= p0_pc;
     p1_gated    <= p0_gated;
     p1_prealloc <= p0_prealloc;
-    p1_slot     <= redirect_slot[FTQ_IDX_W-1:0];
+    p1_slot     <= redirect_index;
     p1_lookup   <= p0_lookup;
   end
+
+  // upper bits of short targets, ready before the btb is read
+  short_high_t high_up;
+  short_high_t high_down;
+
+  assign high_up   = p1_pc.addr[VADDR_W-1:SHORT_W+1] + 1'b1;
+  assign high_down = p1_pc.addr[VADDR_W-1:SHORT_W+1] - 1'b1;
 
   always_comb begin
     btb_branch_t long_branch;
@@ -464,7 +495,11 @@ module dgf_fetch
           valid: short_branch.valid,
           offset: short_branch.offset,
           kind: short_branch.kind,
-          target: short_target(block, short_branch.offset, short_branch.delta)
+          target:
+          short_target_split
+          (
+            block, high_up, high_down, short_branch.offset, short_branch.delta
+          )
       };
       if (!btb_ways[w].long_format) begin
         short_branch = short_entry(btb_ways[w], 0);
@@ -472,7 +507,11 @@ module dgf_fetch
             valid: short_branch.valid,
             offset: short_branch.offset,
             kind: short_branch.kind,
-            target: short_target(block, short_branch.offset, short_branch.delta)
+            target:
+            short_target_split
+            (
+              block, high_up, high_down, short_branch.offset, short_branch.delta
+            )
         };
       end
       if (p1_gated || (btb_ways[w].tag != p1_lookup.btb_tag)) begin
@@ -525,9 +564,6 @@ module dgf_fetch
       p1_straddle = p1_straddle || (first[c] && (p1_candidates[c].offset == '1) &&
                                     btb_ways[c>>1].payload[STRADDLE_BIT]);
     end
-    if (((p1_kind == KIND_INDIRECT) || (p1_kind == KIND_INDIRECT_CALL)) && p1_indirect_hit) begin
-      p1_target = indirect_entry.target;
-    end
   end
 
   // branch-free filter
@@ -536,15 +572,28 @@ module dgf_fetch
       .rst_n(rst_n),
       .lookup_block(next_pc_q.addr[VADDR_W-1:FETCH_OFFSET_W]),
       .hit(filter_hit),
-      .insert      (predict.release_valid && !predict.release_has_branch &&
+      .insert      (release_valid_q && !release_has_branch_q &&
                     (release_entry.pc[OFFSET_W-1:0] == '0) &&
                     release_entry.pred_valid && !release_entry.pred_taken),
-      .remove(predict.release_valid && predict.release_has_branch),
+      .remove(release_valid_q && release_has_branch_q),
       .update_block(release_entry.pc[TARGET_W-1:OFFSET_W]),
       .clear(fence.icache_invalidate_request)
   );
 
-  assign release_entry = entries[predict.release_ftq];
+
+  // decode's release includes rename's ready, so it is acted on a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= predict.release_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_ftq_q        <= predict.release_ftq;
+    release_has_branch_q <= predict.release_has_branch;
+  end
 
   // p2
   always_ff @(posedge clk) begin
@@ -558,14 +607,16 @@ module dgf_fetch
   end
 
   // a block that survives p1 takes its queue entry and can go to the icache at once
-  assign p1_live = p1_valid && !any_redirect && (!p2_taken || p2_straddle);
+  // the block in p1 survives p2's override only when it is the next block in order and becomes
+  // the stub of a straddling exit
+  assign p1_live = p1_valid && !any_redirect && (!p2_override || p2_keep_p1);
   assign p1_allocate = p1_live && !p1_prealloc;
   assign stub_next = p2_taken && p2_straddle;
-  assign stub_allocate = stub_next && !p1_valid;
+  assign stub_allocate = stub_next && (!p1_valid || p2_ubtb_redirected);
 
   always_ff @(posedge clk) begin
     if (p1_valid || stub_next) begin
-      p2_slot     <= (p1_prealloc && !stub_next) ? p1_slot : tail[FTQ_IDX_W-1:0];
+      p2_slot     <= (p1_prealloc && !stub_next) ? p1_slot : tail_index;
       p2_hit      <= p1_hit && !stub_next;
       p2_straddle <= p1_straddle && !stub_next;
     end
@@ -583,17 +634,22 @@ module dgf_fetch
 
   always_ff @(posedge clk) begin
     if (p1_valid) begin
-      p2_block      <= p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
-      p2_exit       <= p1_exit;
-      p2_kind       <= p1_kind;
-      p2_btb_target <= p1_target;
+      p2_block           <= p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
+      p2_next_block      <= p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W] + 1'b1;
+      p2_invalid         <= p1_pc.invalid;
+      p2_hist            <= hist_q;
+      p2_exit            <= p1_exit;
+      p2_kind            <= p1_kind;
+      p2_btb_target      <= p1_target;
+      p2_indirect_hit    <= p1_indirect_hit;
+      p2_indirect_target <= indirect_entry.target;
     end
   end
 
   // the stub keeps its own target and queue state off the p1 to p2 path
   always_ff @(posedge stub_clk) begin
     stub_target      <= p2_target;
-    stub_hist        <= hist_q;
+    stub_hist        <= p2_hist;
     stub_ras_pointer <= ras_pointer;
     stub_ras_top     <= ras_top;
   end
@@ -603,13 +659,55 @@ module dgf_fetch
     p2_live = p2_valid && !any_redirect;
     p2_taken = p2_live && p2_hit;
     p2_exit_taken = p2_stub || (p2_hit && !p2_straddle);
-    p2_target = (p2_kind == KIND_RETURN) ? ras_top : p2_btb_target;
+    // the indirect target is chosen here, off the btb's compare and select in p1
+    if (p2_kind == KIND_RETURN) p2_target = ras_top;
+    else if (((p2_kind == KIND_INDIRECT) || (p2_kind == KIND_INDIRECT_CALL)) && p2_indirect_hit)
+      p2_target = p2_indirect_target;
+    else p2_target = p2_btb_target;
     p2_target_pc = pc_of(p2_target);
+    p2_sequential_pc.invalid = p2_invalid;
+    p2_sequential_pc.addr = {p2_next_block, {FETCH_OFFSET_W{1'b0}}};
+    p2_next_pc = p2_hit ? p2_target_pc : p2_sequential_pc;
   end
 
-  // return stack
+  // micro-btb check: p2 agrees only with a taken direct exit inside the block at the same exit and
+  // target. Every other taken exit, and a micro-btb redirect that p2 does not take, overrides.
+  assign p2_holdable = !p2_straddle &&
+      ((p2_kind == KIND_COND) || (p2_kind == KIND_JUMP) || (p2_kind == KIND_CALL));
+  assign p2_agree = p2_ubtb_redirected && p2_hit && p2_holdable && p2_ubtb_same;
+  assign p2_override = p2_live && (p2_hit ? !p2_agree : p2_ubtb_redirected);
+  assign p2_keep_p1 = p2_hit && p2_straddle && !p2_ubtb_redirected;
+
+  dgf_fetch_ubtb u_ubtb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_tag      (p1_pc.addr[FETCH_OFFSET_W+:UBTB_TAG_W]),
+      .lookup_offset   (p1_pc.addr[FETCH_OFFSET_W-1:1]),
+      .hit_redirect    (ubtb_hit),
+      .hit_exit        (ubtb_exit),
+      .hit_target      (ubtb_target),
+      .check_load      (p1_valid || stub_next),
+      .check_clear     (stub_next || !p1_valid),
+      .check_exit      (p2_exit),
+      .check_target    (p2_btb_target),
+      .check_redirected(p2_ubtb_redirected),
+      .check_same      (p2_ubtb_same),
+      .train_valid     (p2_live && !p2_stub),
+      .train_tag       (p2_block[UBTB_TAG_W-1:0]),
+      .train_taken     (p2_hit),
+      .train_holdable  (p2_holdable)
+  );
+
+  // return stack. The link adds to the exit offset alone and takes the next block from its register
+  // on a carry, so no block-wide add lies before the stack's entries.
+  logic [OFFSET_W:0] link_offset;
+  target_t push_link;
+
+  assign link_offset = {1'b0, p2_exit} + (OFFSET_W + 1)'({p2_straddle, !p2_straddle});
+  assign push_link = {link_offset[OFFSET_W] ? p2_next_block : p2_block, link_offset[OFFSET_W-1:0]};
+
   assign ras_push = p2_taken && ((p2_kind == KIND_CALL) || (p2_kind == KIND_INDIRECT_CALL));
-  assign ras_pop  = p2_taken && (p2_kind == KIND_RETURN);
+  assign ras_pop = p2_taken && (p2_kind == KIND_RETURN);
 
   always_comb begin
     ras_repair = 1'b0;
@@ -639,7 +737,7 @@ module dgf_fetch
       .clear_index   (walk_index[RAS_IDX_W-1:0]),
       .push          (ras_push),
       .pop           (ras_pop),
-      .push_target   ({p2_block, p2_exit} + target_t'({p2_straddle, !p2_straddle})),
+      .push_target   (push_link),
       .repair        (ras_repair),
       .repair_pointer(ras_repair_pointer),
       .repair_top    (ras_repair_top),
@@ -650,191 +748,109 @@ module dgf_fetch
       .top           (ras_top)
   );
 
-  // fetch-target queue pointers
-  assign redirect_slot = backend_redirect ? tail : pointer_of(predict.redirect_ftq, head) + 1'b1;
+  // fetch-target queue
+  ftq_prediction_t prediction;
+
+  always_comb begin
+    prediction.taken       = p2_exit_taken;
+    prediction.offset      = p2_stub ? '0 : p2_exit;
+    prediction.target      = p2_stub ? stub_target : p2_target;
+    prediction.hist        = p2_stub ? stub_hist : p2_hist;
+    prediction.ras_pointer = p2_stub ? stub_ras_pointer : ras_pointer;
+    prediction.ras_top     = p2_stub ? stub_ras_top : ras_top;
+  end
+
+  dgf_fetch_ftq u_ftq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .out_of_reset    (out_of_reset),
+      .backend_redirect(backend_redirect),
+      .any_redirect    (any_redirect),
+      .redirect_pc     (redirect_pc),
+      .redirect_ftq    (predict.redirect_ftq),
+      .redirect_index  (redirect_index),
+      .p1_allocate     (p1_allocate),
+      .p1_pc           (p1_pc),
+      .stub_allocate   (stub_allocate),
+      .stub_pc         (p2_sequential_pc),
+      .tail_index      (tail_index),
+      .used            (used),
+      .prediction_write(p2_live),
+      .prediction_slot (p2_slot),
+      .prediction      (prediction),
+      .release_valid   (release_valid_q),
+      .release_ftq     (release_ftq_q),
+      .release_entry   (release_entry),
+      .read_ftq        (predict.read_ftq),
+      .pred_taken      (predict.pred_taken),
+      .pred_offset     (predict.pred_offset),
+      .pred_target     (prediction_read_target),
+      .redirect_entry  (decode_entry),
+      .record_ftq      (pending_ftq),
+      .record_entry    (record_entry),
+      .ftq             (ftq)
+  );
+
+  assign predict.pred_target = pc_of(prediction_read_target);
+
+  // Branch records are taken from decode into registers and written a cycle later, so rename's
+  // ready, which is part of record_valid, ends at these registers. The lanes' fields load every
+  // cycle and the registered valid bits pick the lane.
+  always_comb begin
+    for (int i = 0; i < DECODE_WIDTH; i++) begin
+      predict.record_ready[i] = !records_full && rst_n;
+      predict.record_idx[i]   = allocate_index;
+      taken_lanes[i]          = predict.record_valid[i] && !records_full && !backend_redirect;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head <= '0;
-      send <= '0;
-      tail <= '0;
+      pending_lanes <= '0;
     end else begin
-      if (backend_redirect) begin
-        head <= redirect_slot;
-      end else if (predict.release_valid) begin
-        head <= pointer_of(predict.release_ftq, head) + 1'b1;
-      end
-      if (any_redirect) begin
-        tail <= redirect_slot + 1'b1;
-        send <= (ftq.ready) ? redirect_slot + 1'b1 : redirect_slot;
-      end else begin
-        if (p1_allocate || stub_allocate) tail <= tail + 1'b1;
-        if (ftq.valid && ftq.ready) send <= send + 1'b1;
-      end
+      pending_lanes <= taken_lanes;
     end
-  end
-
-  // entry writes: the address when the block is allocated, the prediction from p2. Each half of
-  // an entry is clocked only in the cycle that writes it, and the data is shared by every entry.
-  logic address_write;
-  ftq_idx_t address_slot;
-  logic address_invalid;
-  target_t address_pc;
-  logic prediction_taken;
-  offset_t prediction_offset;
-  target_t prediction_target;
-  hist_t prediction_hist;
-  logic [RAS_IDX_W-1:0] prediction_ras_pointer;
-  target_t prediction_ras_top;
-  logic [FTQ_DEPTH-1:0] pred_valid_q;
-
-  always_comb begin
-    // p1 is empty only when the launch after the block failed, which leaves next_pc_q on the stub
-    address_write = any_redirect || p1_allocate || stub_allocate;
-    address_slot  = any_redirect ? redirect_slot[FTQ_IDX_W-1:0] : tail[FTQ_IDX_W-1:0];
-    if (any_redirect) begin
-      address_invalid = redirect_pc.invalid;
-      address_pc      = redirect_pc.addr[VADDR_W-1:1];
-    end else if (p1_allocate) begin
-      address_invalid = p1_pc.invalid;
-      address_pc      = p1_pc.addr[VADDR_W-1:1];
-    end else begin
-      address_invalid = next_pc_q.invalid;
-      address_pc      = next_pc_q.addr[VADDR_W-1:1];
-    end
-
-    prediction_taken       = p2_exit_taken;
-    prediction_offset      = p2_stub ? '0 : p2_exit;
-    prediction_target      = p2_stub ? stub_target : p2_target;
-    prediction_hist        = p2_stub ? stub_hist : hist_q;
-    prediction_ras_pointer = p2_stub ? stub_ras_pointer : ras_pointer;
-    prediction_ras_top     = p2_stub ? stub_ras_top : ras_top;
   end
 
   always_ff @(posedge clk) begin
-    if (any_redirect) begin
-      pred_valid_q[redirect_slot[FTQ_IDX_W-1:0]] <= 1'b0;
-    end else if (p2_live) begin
-      pred_valid_q[p2_slot] <= 1'b1;
-    end
+    lane_offset   <= predict.record_offset;
+    lane_straddle <= predict.record_straddle;
+    lane_jalr     <= predict.record_jalr;
+    lane_call     <= predict.record_call;
+    lane_return   <= predict.record_return;
+    lane_ftq      <= predict.record_ftq;
   end
 
-  for (genvar i = 0; i < FTQ_DEPTH; i++) begin : g_entry
-    logic address_clk;
-    logic prediction_clk;
-    logic pc_invalid;
-    target_t pc;
-    logic pred_taken;
-    offset_t pred_offset;
-    target_t pred_target;
-    hist_t hist;
-    logic [RAS_IDX_W-1:0] entry_ras_pointer;
-    target_t entry_ras_top;
+  // a younger back-end redirect drops the pending record with its group
+  assign pending_record  = pending_lanes != '0;
+  assign record_allocate = pending_record && !backend_redirect;
 
-    dgf_clock_gate u_address_gate (
-        .clk        (clk),
-        .enable     (address_write && (address_slot == ftq_idx_t'(i))),
-        .test_enable(1'b0),
-        .gated_clk  (address_clk)
-    );
-
-    dgf_clock_gate u_prediction_gate (
-        .clk        (clk),
-        .enable     (p2_live && (p2_slot == ftq_idx_t'(i))),
-        .test_enable(1'b0),
-        .gated_clk  (prediction_clk)
-    );
-
-    always_ff @(posedge address_clk) begin
-      pc_invalid <= address_invalid;
-      pc         <= address_pc;
-    end
-
-    always_ff @(posedge prediction_clk) begin
-      pred_taken        <= prediction_taken;
-      pred_offset       <= prediction_offset;
-      pred_target       <= prediction_target;
-      hist              <= prediction_hist;
-      entry_ras_pointer <= prediction_ras_pointer;
-      entry_ras_top     <= prediction_ras_top;
-    end
-
-    always_comb begin
-      entries[i].pc_invalid  = pc_invalid;
-      entries[i].pc          = pc;
-      entries[i].pred_valid  = pred_valid_q[i];
-      entries[i].pred_taken  = pred_taken;
-      entries[i].pred_offset = pred_offset;
-      entries[i].pred_target = pred_target;
-      entries[i].hist        = hist;
-      entries[i].ras_pointer = entry_ras_pointer;
-      entries[i].ras_top     = entry_ras_top;
-    end
-  end
-
-  // toward the icache
-  // no block is offered in reset, the first cycle of which still sees the old queue
-  // an empty queue passes the block in p1 straight on, a cycle before its prediction is made
-  assign send_from_p1 = p1_allocate && (send == tail);
-  assign ftq.valid = rst_n && out_of_reset && (any_redirect || (send != tail) || send_from_p1);
   always_comb begin
-    if (any_redirect) begin
-      ftq.pc = redirect_pc;
-    end else if (send_from_p1) begin
-      ftq.pc = p1_pc;
-    end else begin
-      ftq.pc.invalid = entries[send[FTQ_IDX_W-1:0]].pc_invalid;
-      ftq.pc.addr    = {entries[send[FTQ_IDX_W-1:0]].pc, 1'b0};
-    end
-  end
-  assign ftq.ftq   = any_redirect ? redirect_slot[FTQ_IDX_W-1:0] : send[FTQ_IDX_W-1:0];
-  assign ftq.flush = out_of_reset && any_redirect;
-
-  // prediction joins its packet in decode; the block sent at a redirect reaches decode while its
-  // prediction is still in p2, so that prediction bypasses the queue
-  always_comb begin
-    if (p2_live && (predict.read_ftq == p2_slot)) begin
-      predict.pred_taken  = p2_exit_taken;
-      predict.pred_offset = p2_stub ? '0 : p2_exit;
-      predict.pred_target = pc_of(p2_stub ? stub_target : p2_target);
-    end else begin
-      predict.pred_taken  = entries[predict.read_ftq].pred_taken;
-      predict.pred_offset = entries[predict.read_ftq].pred_offset;
-      predict.pred_target = pc_of(entries[predict.read_ftq].pred_target);
-    end
-  end
-
-  // one read of the queue serves both a decode redirect and a branch record, which never meet
-  // in one cycle because a decode group that redirects carries no branch record
-  always_comb begin
-    meta_index = predict.redirect_ftq;
-    record_allocate = 1'b0;
     allocate_record = '0;
-    for (int i = DECODE_WIDTH - 1; i >= 0; i--) begin
-      predict.record_ready[i] = !records_full && rst_n;
-      predict.record_idx[i]   = allocate_index;
-      if (predict.record_valid[i]) begin
-        allocate_record.offset   = predict.record_offset[i];
-        allocate_record.straddle = predict.record_straddle[i];
-        allocate_record.jalr     = predict.record_jalr[i];
-        allocate_record.call     = predict.record_call[i];
-        allocate_record.ret      = predict.record_return[i];
-        record_allocate          = !records_full && !backend_redirect;
-        if (!predict.redirect_valid) meta_index = predict.record_ftq[i];
+    pending_ftq = '0;
+    for (int i = 0; i < DECODE_WIDTH; i++) begin
+      if (pending_lanes[i]) begin
+        allocate_record.offset   = lane_offset[i];
+        allocate_record.straddle = lane_straddle[i];
+        allocate_record.jalr     = lane_jalr[i];
+        allocate_record.call     = lane_call[i];
+        allocate_record.ret      = lane_return[i];
+        pending_ftq              = lane_ftq[i];
       end
     end
-    meta_entry                  = entries[meta_index];
-    allocate_record.block       = meta_entry.pc[TARGET_W-1:OFFSET_W];
-    allocate_record.hist        = meta_entry.hist;
-    allocate_record.ras_pointer = meta_entry.ras_pointer;
-    allocate_record.ras_top     = meta_entry.ras_top;
+    allocate_record.block       = record_entry.pc[TARGET_W-1:OFFSET_W];
+    allocate_record.hist        = record_entry.hist;
+    allocate_record.ras_pointer = record_entry.ras_pointer;
+    allocate_record.ras_top     = record_entry.ras_top;
   end
 
   dgf_fetch_records u_records (
       .clk               (clk),
       .rst_n             (rst_n),
       .allocate          (record_allocate),
+      .reserved          (pending_record),
       .allocate_record   (allocate_record),
+      .write_index       (record_write_index),
       .full              (records_full),
       .allocate_index    (allocate_index),
       .resolve           (branch.valid && branch.record_valid),
@@ -994,7 +1010,11 @@ module dgf_fetch
   assign events.return_hit = events.return_jump && !train_mispredicted;
 
   // a gated block that goes on to p2
-  assign events.filter_gated = p1_valid && p1_gated && !any_redirect && !p2_taken;
+  assign events.filter_gated = p1_valid && p1_gated && !any_redirect && !p2_override;
+
+  // micro-btb hits that choose p0's address, and p2's overrides
+  assign events.ubtb_redirect = p1_ubtb_redirect && !any_redirect && !p2_override;
+  assign events.ubtb_override = p2_override;
 
   // from a back-end redirect until decode takes the first packet of the new path
   always_ff @(posedge clk) begin

@@ -87,6 +87,19 @@ package dgf_fetch_pkg;
   localparam int FILTER_ENTRIES = 16;
   localparam int FILTER_TAG_W = 12;
 
+  // micro-btb: fully associative, partial tags
+  localparam int UBTB_ENTRIES = 32;
+  localparam int UBTB_INDEX_W = 5;
+  localparam int UBTB_TAG_W = 16;
+
+  typedef logic [UBTB_TAG_W-1:0] tag_t;
+
+  typedef struct packed {
+    tag_t    tag;
+    offset_t exit;
+    target_t target;
+  } ubtb_entry_t;
+
   // array addresses of one lookup
   typedef struct packed {
     logic [BTB_SET_W-1:0]                btb_set;
@@ -123,6 +136,33 @@ package dgf_fetch_pkg;
     logic [RAS_IDX_W-1:0] ras_pointer;
     target_t              ras_top;
   } record_t;
+
+  // fetch-target queue
+  localparam int FTQ_POINTER_W = FTQ_IDX_W + 1;
+
+  typedef logic [FTQ_POINTER_W-1:0] ftq_pointer_t;
+
+  // the prediction half of an entry, written in p2
+  typedef struct packed {
+    logic                 taken;
+    offset_t              offset;
+    target_t              target;
+    hist_t                hist;
+    logic [RAS_IDX_W-1:0] ras_pointer;
+    target_t              ras_top;
+  } ftq_prediction_t;
+
+  typedef struct packed {
+    logic                 pc_invalid;
+    target_t              pc;
+    logic                 pred_valid;
+    logic                 pred_taken;
+    offset_t              pred_offset;
+    target_t              pred_target;
+    hist_t                hist;
+    logic [RAS_IDX_W-1:0] ras_pointer;
+    target_t              ras_top;
+  } ftq_entry_t;
 
   // hashes and format helpers read only part of their arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -193,6 +233,24 @@ package dgf_fetch_pkg;
     target_t base;
     base = {block, offset};
     return base + {{(TARGET_W - SHORT_W) {delta[SHORT_W-1]}}, delta};
+  endfunction
+
+  // The same target from a 12-bit add. The bits above come from the block as is, or plus or minus
+  // one, which are formed ahead of the array read.
+  localparam int SHORT_HIGH_W = TARGET_W - SHORT_W;
+
+  typedef logic [SHORT_HIGH_W-1:0] short_high_t;
+
+  function automatic target_t short_target_split(block_t block, short_high_t high_up,
+                                                 short_high_t high_down, offset_t offset,
+                                                 logic [SHORT_W-1:0] delta);
+    logic [SHORT_W:0] low;
+    short_high_t high;
+    low = {1'b0, block[SHORT_W-OFFSET_W-1:0], offset} + {1'b0, delta};
+    if (low[SHORT_W] && !delta[SHORT_W-1]) high = high_up;
+    else if (!low[SHORT_W] && delta[SHORT_W-1]) high = high_down;
+    else high = block[BLOCK_W-1:SHORT_W-OFFSET_W];
+    return {high, low[SHORT_W-1:0]};
   endfunction
 
   function automatic logic short_reach(block_t block, offset_t offset, target_t target);

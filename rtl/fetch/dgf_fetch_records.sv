@@ -4,9 +4,11 @@ module dgf_fetch_records
 (
     input  logic                        clk,
     input  logic                        rst_n,
-    // allocation from decode
+    // allocation from decode, written the cycle after decode takes its index
     input  logic                        allocate,
+    input  logic                        reserved,
     input  record_t                     allocate_record,
+    output brq_idx_t                    write_index,
     output logic                        full,
     output brq_idx_t                    allocate_index,
     // resolution from the branch unit
@@ -50,8 +52,10 @@ module dgf_fetch_records
     end
   end
 
-  assign full            = (tail - head) == pointer_t'(BRQ_DEPTH);
-  assign allocate_index  = tail[BRQ_IDX_W-1:0];
+  // a record taken but not yet written counts as allocated
+  assign full            = (tail - head + pointer_t'(reserved)) == pointer_t'(BRQ_DEPTH);
+  assign write_index     = tail[BRQ_IDX_W-1:0];
+  assign allocate_index  = tail[BRQ_IDX_W-1:0] + BRQ_IDX_W'(reserved);
   assign train_available = (read_next != committed) && !mispredict;
   assign read_enable     = mispredict || train_read;
   assign read_address    = mispredict ? resolve_index : read_next[BRQ_IDX_W-1:0];

@@ -16,6 +16,8 @@ interface dgf_event_if;
   logic return_jump;
   logic filter_gated;
   logic redirect_stall;
+  logic ubtb_redirect;
+  logic ubtb_override;
 
   // memory ordering
   logic order_violation;
@@ -44,7 +46,9 @@ interface dgf_event_if;
       output return_hit,
       output return_jump,
       output filter_gated,
-      output redirect_stall
+      output redirect_stall,
+      output ubtb_redirect,
+      output ubtb_override
   );
   modport icache(output icache_miss, output itlb_miss);
   modport dcache(
@@ -90,6 +94,8 @@ interface dgf_event_if;
       input prefetch_useful,
       input prefetch_late,
       input rob_full,
-      input lsq_full
+      input lsq_full,
+      input ubtb_redirect,
+      input ubtb_override
   );
 endinterface

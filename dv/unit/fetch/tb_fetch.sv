@@ -70,6 +70,8 @@ module tb_fetch;
   localparam bit [47:0] LongLoop = 48'h8000_1000;
   localparam bit [47:0] CallMain = 48'h8000_2000;
   localparam bit [47:0] Functions = 48'h8000_3000;
+  localparam bit [47:0] AltLoop = 48'h8000_4000;
+  localparam bit [47:0] TwoBlockLoop = 48'h8000_4800;
   localparam bit [47:0] RandomCode = 48'h8000_5000;
   localparam bit [47:0] IndirectTargets = 48'h8000_6000;
   localparam bit [47:0] Finish = 48'h8000_7000;
@@ -78,18 +80,44 @@ module tb_fetch;
   int long_trips = 40;
   int call_rounds = 4;
   int random_trips = 120;
+  int alt_trips = 60;
+  int two_block_trips = 200;
 
   initial begin
     // a tight taken loop of eight instructions
-    code[LoopStart+28] = '{kind: COND, target: LoopStart, period: loop_trips, phase: 0, loop: 1};
+    code[LoopStart+28] = '{
+        kind: COND,
+        target: LoopStart,
+        period: loop_trips,
+        phase: 0,
+        loop: 1
+    };
     code[LoopStart+32] = '{kind: JAL, target: LongLoop, period: 0, phase: 0, loop: 0};
     // a loop of eight branch-free blocks
-    code[LongLoop+252] = '{kind: COND, target: LongLoop, period: long_trips, phase: 0, loop: 1};
-    code[LongLoop+256] = '{kind: JAL, target: CallMain, period: 0, phase: 0, loop: 0};
+    code[LongLoop+252] = '{
+        kind: COND,
+        target: LongLoop,
+        period: long_trips,
+        phase: 0,
+        loop: 1
+    };
+    code[LongLoop+256] = '{kind: JAL, target: AltLoop, period: 0, phase: 0, loop: 0};
+    // a block whose last branch alternates, then a loop of two blocks
+    code[AltLoop+28] = '{kind: COND, target: AltLoop + 64, period: 2, phase: 0, loop: 0};
+    code[AltLoop+92] = '{kind: COND, target: AltLoop, period: alt_trips, phase: 0, loop: 1};
+    code[AltLoop+96] = '{kind: JAL, target: TwoBlockLoop, period: 0, phase: 0, loop: 0};
+    code[TwoBlockLoop+60] = '{
+        kind: COND,
+        target: TwoBlockLoop,
+        period: two_block_trips,
+        phase: 0,
+        loop: 1
+    };
+    code[TwoBlockLoop+64] = '{kind: JAL, target: CallMain, period: 0, phase: 0, loop: 0};
     // a call chain deeper than the return stack, run several times
-    code[CallMain+0]   = '{kind: CALL, target: Functions, period: 0, phase: 0, loop: 0};
-    code[CallMain+4]   = '{kind: COND, target: CallMain, period: call_rounds, phase: 0, loop: 1};
-    code[CallMain+8]   = '{kind: JAL, target: RandomCode, period: 0, phase: 0, loop: 0};
+    code[CallMain+0] = '{kind: CALL, target: Functions, period: 0, phase: 0, loop: 0};
+    code[CallMain+4] = '{kind: COND, target: CallMain, period: call_rounds, phase: 0, loop: 1};
+    code[CallMain+8] = '{kind: JAL, target: RandomCode, period: 0, phase: 0, loop: 0};
     for (int f = 0; f < Depth; f++) begin
       if (f < Depth - 1) begin
         code[Functions+f*64+8] = '{
@@ -240,6 +268,11 @@ module tb_fetch;
   int long_loop_gated = 0;
   int loop_cycles = 0;
   int loop_blocks = 0;
+  int loop_all_blocks = 0;
+  int loop_ubtb_redirects = 0;
+  int loop_ubtb_overrides = 0;
+  int two_block_cycles = 0;
+  int two_block_blocks = 0;
   int retired = 0;
   int pattern_branches = 0;
   int pattern_mispredicts = 0;
@@ -565,6 +598,23 @@ module tb_fetch;
     end
   end
 
+  // micro-btb on the alternating branch: a direction override keeps the entry
+  int alt_redirects = 0;
+  int alt_overrides = 0;
+  int alt_invalidations = 0;
+  int event_ubtb_redirects = 0;
+  int event_ubtb_overrides = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && resets_seen > 0) begin
+      event_ubtb_redirects += events.ubtb_redirect;
+      event_ubtb_overrides += events.ubtb_override;
+      if (events.ubtb_redirect && dut.p1_pc.addr[47:5] == AltLoop[47:5]) alt_redirects++;
+      if (events.ubtb_override && dut.p2_block == AltLoop[47:5]) alt_overrides++;
+      if (dut.u_ubtb.invalidate && dut.p2_block == AltLoop[47:5]) alt_invalidations++;
+    end
+  end
+
   // history repair: the first block after a mispredict is looked up, with the tagged tables,
   // under the history of the branch's block and the branch's own outcome
   bit [31:0] record_block_hist[BRQ_DEPTH];
@@ -574,9 +624,9 @@ module tb_fetch;
   always @(posedge clk) begin
     bit [31:0] expected;
     if (rst_n && predict.record_valid[0] && predict.record_ready[0]) begin
-      record_block_hist[predict.record_idx[0]] = dut.entries[predict.record_ftq[0]].hist;
+      record_block_hist[predict.record_idx[0]] = dut.u_ftq.entries[predict.record_ftq[0]].hist;
       record_exit[predict.record_idx[0]] = {
-        dut.entries[predict.record_ftq[0]].pc[46:4], predict.record_offset[0], 1'b0
+        dut.u_ftq.entries[predict.record_ftq[0]].pc[46:4], predict.record_offset[0], 1'b0
       };
     end
     if (rst_n && dut.started && branch.valid && branch.mispredict && branch.record_valid &&
@@ -756,6 +806,15 @@ module tb_fetch;
           loop_cycles++;
           if (dut.p2_live) loop_blocks++;
         end
+        if (dut.p2_live) loop_all_blocks++;
+        loop_ubtb_redirects += events.ubtb_redirect;
+        loop_ubtb_overrides += events.ubtb_override;
+      end
+      if (arch_pc >= TwoBlockLoop && arch_pc < TwoBlockLoop + 64 && trip_count.exists(
+              TwoBlockLoop + 60
+          ) && trip_count[TwoBlockLoop+60] > 20 && dut.space_ok) begin
+        two_block_cycles++;
+        if (dut.p2_live) two_block_blocks++;
       end
       @(posedge clk);
     end
@@ -774,8 +833,25 @@ module tb_fetch;
     if (resets_seen == 0) fail("no reset in mid-traffic");
     if (fences_seen == 0) fail("fence.i never reached the filter");
     if (loop_mispredicts_late > 1) fail("taken loop branch mispredicted after training");
-    if (real'(loop_blocks) / real'(loop_cycles) < 0.45)
-      fail("taken loop runs slower than a block every two cycles");
+    if (real'(loop_blocks) / real'(loop_cycles) < 0.95)
+      fail("loop of one block runs slower than a block a cycle");
+    if (loop_ubtb_redirects < loop_all_blocks * 9 / 10 || loop_ubtb_overrides > 2)
+      fail($sformatf(
+           "loop of one block: %0d micro-btb redirects and %0d overrides for %0d blocks",
+           loop_ubtb_redirects,
+           loop_ubtb_overrides,
+           loop_all_blocks
+           ));
+    $display("loop of two blocks: blocks per cycle %0.2f",
+             real'(two_block_blocks) / real'(two_block_cycles));
+    if (two_block_cycles == 0 || real'(two_block_blocks) / real'(two_block_cycles) < 0.95)
+      fail("loop of two blocks runs slower than a block a cycle");
+    $display("micro-btb events: redirects %0d, overrides %0d", event_ubtb_redirects,
+             event_ubtb_overrides);
+    $display("alternating branch: micro-btb redirects %0d, overrides %0d, invalidations %0d",
+             alt_redirects, alt_overrides, alt_invalidations);
+    if (alt_redirects == 0) fail("the alternating branch's micro-btb entry never redirected");
+    if (alt_invalidations != 0) fail("a direction override invalidated a micro-btb entry");
     if (return_mispredicts > (Depth - RAS_DEPTH + 2) * call_rounds + Depth)
       fail("return stack missed more returns than its depth explains");
     foreach (jal_redirects[pc]) begin
