@@ -24,7 +24,7 @@ module dgf_rob_counters
 );
 
   // event numbers as mhpmevent selects them
-  localparam int NumEvents = 28;
+  localparam int NumEvents = 30;
   localparam int EventSelectWidth = $clog2(NumEvents);
 
   logic [NumEvents-1:0] event_pulse;
@@ -61,6 +61,8 @@ module dgf_rob_counters
       event_pulse[25] <= events.redirect_stall;
       event_pulse[26] <= events.rob_full;
       event_pulse[27] <= events.lsq_full;
+      event_pulse[28] <= events.ubtb_redirect;
+      event_pulse[29] <= events.ubtb_override;
     end
   end
 

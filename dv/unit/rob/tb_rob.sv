@@ -1149,6 +1149,8 @@ module tb_rob;
     events.prefetch_late = 1'b0;
     events.rob_full = 1'b0;
     events.lsq_full = 1'b0;
+    events.ubtb_redirect = 1'b0;
+    events.ubtb_override = 1'b0;
     drive_port(done_alu0, 1'b0, '0);
     drive_port(done_alu1, 1'b0, '0);
     drive_port(done_alubr, 1'b0, '0);
