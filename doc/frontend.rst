@@ -359,6 +359,18 @@ blocks. That one is recorded in its first block at offset 15 with
 decode redirect for a straddling jump carries ``redirect_straddle`` for the
 same reason.
 
+Fetch names a record's index in the cycle that decode hands the record
+over, but writes the record a cycle later, from registers, with the repair
+state that it reads from the block's FTQ entry. Decode's ``record_valid``
+includes rename's ``ready``, so this register keeps rename's answer out of
+the FTQ read, the predictor and the return stack. The index offered to
+decode and the full condition both count a record that is taken but not
+yet written. A back-end redirect in the cycle of the write drops the
+record, because its group is younger than any branch that can resolve by
+then, and decode drops the group too. A block that decode releases leaves
+the FTQ a cycle later for the same reason, and its entry is still intact
+when its group's record is written.
+
 The fetch buffer holds two packets and normally takes a packet only when
 its second place is free. It also takes one when it holds nothing but the
 two halves of one 32-bit instruction, the last halfword of one packet and
