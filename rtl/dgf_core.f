@@ -54,6 +54,8 @@ rtl/fetch/dgf_fetch_records.sv
 rtl/fetch/dgf_fetch_train.sv
 rtl/fetch/dgf_fetch_ubtb.sv
 rtl/fetch/dgf_fetch_ftq.sv
+rtl/fetch/dgf_fetch_update.sv
+rtl/fetch/dgf_fetch_resolve.sv
 rtl/icache/dgf_icache.sv
 rtl/icache/dgf_icache_refill.sv
 rtl/decode/dgf_decode.sv

@@ -18,4 +18,6 @@ rtl/fetch/dgf_fetch_records.sv
 rtl/fetch/dgf_fetch_train.sv
 rtl/fetch/dgf_fetch_ubtb.sv
 rtl/fetch/dgf_fetch_ftq.sv
+rtl/fetch/dgf_fetch_update.sv
+rtl/fetch/dgf_fetch_resolve.sv
 rtl/fetch/dgf_fetch.sv

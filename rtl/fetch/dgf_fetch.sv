@@ -14,15 +14,7 @@ module dgf_fetch
           dgf_event_if.fetch                 events
 );
 
-  localparam int WaitLimit = 3;
 
-  // a branch candidate of the block in p1 and p2
-  typedef struct packed {
-    logic    valid;
-    offset_t offset;
-    kind_e   kind;
-    target_t target;
-  } candidate_t;
 
   // restart
   logic started;
@@ -56,9 +48,9 @@ module dgf_fetch
   hist_t mispredict_hist;
   hist_t committed_hist;
 
-  // history of each branch record, kept in flops so a mispredict repairs it in its own cycle
-  hist_t record_hist[BRQ_DEPTH];
-  logic [1:0] record_end[BRQ_DEPTH];
+  // history of the resolving branch's record
+  hist_t resolve_hist;
+  logic [1:0] resolve_end;
 
   // p0
   vaddr_t next_pc_q;
@@ -82,8 +74,6 @@ module dgf_fetch
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_t p1_lookup;
   /* verilator lint_on UNUSEDSIGNAL */
-  candidate_t [BTB_SLOTS-1:0] p1_candidates;
-  logic [SLOTS-1:0] p1_direction;
   logic p1_indirect_hit;
   logic p1_hit;
   offset_t p1_exit;
@@ -189,19 +179,7 @@ module dgf_fetch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // branch records
-  logic record_allocate;
-  record_t allocate_record;
-  brq_idx_t record_write_index;
-  logic [DECODE_WIDTH-1:0] taken_lanes;
-  logic [DECODE_WIDTH-1:0] pending_lanes;
-  logic pending_record;
   ftq_idx_t pending_ftq;
-  logic [DECODE_WIDTH-1:0][OFFSET_W-1:0] lane_offset;
-  logic [DECODE_WIDTH-1:0] lane_straddle;
-  logic [DECODE_WIDTH-1:0] lane_jalr;
-  logic [DECODE_WIDTH-1:0] lane_call;
-  logic [DECODE_WIDTH-1:0] lane_return;
-  logic [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] lane_ftq;
   logic records_full;
   brq_idx_t allocate_index;
   logic train_available;
@@ -213,30 +191,13 @@ module dgf_fetch
   record_t read_record;
 
   // training stage
-  logic fix_valid;
-  logic fix_take;
-  logic fix_load;
-  logic fix_remove;
-  logic fix_call;
-  logic fix_straddle;
-  target_t fix_link;
-  target_t fix_end;
-  target_t fix_target;
-  logic a_issued;
-  logic t_valid;
-  logic t_writing;
-  logic t_free_next;
-  train_t t_item;
   lookup_t t_lookup;
-  train_t w_item;
-  lookup_t w_lookup;
-  logic [1:0] t_wait;
+  logic [BTB_SET_W-1:0] btb_write_set;
+  logic [BIMODAL_SET_W-1:0] bimodal_write_set;
+  logic [TABLES-1:0][TAGGED_SET_W-1:0] tagged_write_set;
+  logic [INDIRECT_SET_W-1:0] indirect_write_set;
   logic train_grant;
-  logic [1:0] replace_way;
-  logic btb_write_raw;
-  logic bimodal_write_raw;
-  logic [TABLES-1:0] tagged_write_raw;
-  logic indirect_write_raw;
+  logic train_done;
 
   function automatic vaddr_t pc_of(target_t target);
     vaddr_t pc;
@@ -293,32 +254,10 @@ module dgf_fetch
 
   assign repair_record = read_record;
 
-  for (genvar r = 0; r < BRQ_DEPTH; r++) begin : g_record
-    logic record_clk;
-    hist_t hist;
-    logic [1:0] end_bits;
-
-    dgf_clock_gate u_gate (
-        .clk        (clk),
-        .enable     (record_allocate && (record_write_index == brq_idx_t'(r))),
-        .test_enable(1'b0),
-        .gated_clk  (record_clk)
-    );
-
-    always_ff @(posedge record_clk) begin
-      hist     <= allocate_record.hist;
-      end_bits <= allocate_record.offset[1:0];
-    end
-
-    assign record_hist[r] = hist;
-    assign record_end[r]  = end_bits;
-  end
 
   assign mispredict_hist = branch.taken ? push_history(
-      record_hist[branch.record],
-      TARGET_W'(record_end[branch.record]),
-      branch.target.addr[VADDR_W-1:1]
-  ) : record_hist[branch.record];
+      resolve_hist, TARGET_W'(resolve_end), branch.target.addr[VADDR_W-1:1]
+  ) : resolve_hist;
 
   // history after the youngest record that has trained, for a flush from commit; records train
   // in order a few cycles after they commit
@@ -427,16 +366,16 @@ module dgf_fetch
       .tagged_rows         (tagged_rows),
       .indirect_entry      (indirect_entry),
       .btb_write           (btb_write),
-      .btb_write_set       (w_lookup.btb_set),
+      .btb_write_set       (btb_write_set),
       .btb_write_ways      (btb_write_ways),
       .bimodal_write       (bimodal_write),
-      .bimodal_write_set   (w_lookup.bimodal_set),
+      .bimodal_write_set   (bimodal_write_set),
       .bimodal_write_row   (bimodal_write_row),
       .tagged_write        (tagged_write),
-      .tagged_write_set    (w_lookup.tagged_set),
+      .tagged_write_set    (tagged_write_set),
       .tagged_write_row    (tagged_write_row),
       .indirect_write      (indirect_write),
-      .indirect_write_set  (w_lookup.indirect_set),
+      .indirect_write_set  (indirect_write_set),
       .indirect_write_entry(indirect_write_entry)
   );
 
@@ -466,105 +405,22 @@ module dgf_fetch
     p1_lookup   <= p0_lookup;
   end
 
-  // upper bits of short targets, ready before the btb is read
-  short_high_t high_up;
-  short_high_t high_down;
-
-  assign high_up   = p1_pc.addr[VADDR_W-1:SHORT_W+1] + 1'b1;
-  assign high_down = p1_pc.addr[VADDR_W-1:SHORT_W+1] - 1'b1;
-
-  always_comb begin
-    btb_branch_t long_branch;
-    btb_short_t short_branch;
-    block_t block;
-    logic [TABLES-1:0] hit;
-    int provider;
-    block = p1_pc.addr[VADDR_W-1:FETCH_OFFSET_W];
-
-    // btb hits
-    for (int w = 0; w < BTB_WAYS; w++) begin
-      long_branch = long_entry(btb_ways[w]);
-      p1_candidates[2*w] = '{
-          valid: long_branch.valid,
-          offset: long_branch.offset,
-          kind: long_branch.kind,
-          target: long_branch.target
-      };
-      short_branch = short_entry(btb_ways[w], 1);
-      p1_candidates[2*w+1] = '{
-          valid: short_branch.valid,
-          offset: short_branch.offset,
-          kind: short_branch.kind,
-          target:
-          short_target_split
-          (
-            block, high_up, high_down, short_branch.offset, short_branch.delta
-          )
-      };
-      if (!btb_ways[w].long_format) begin
-        short_branch = short_entry(btb_ways[w], 0);
-        p1_candidates[2*w] = '{
-            valid: short_branch.valid,
-            offset: short_branch.offset,
-            kind: short_branch.kind,
-            target:
-            short_target_split
-            (
-              block, high_up, high_down, short_branch.offset, short_branch.delta
-            )
-        };
-      end
-      if (p1_gated || (btb_ways[w].tag != p1_lookup.btb_tag)) begin
-        p1_candidates[2*w].valid   = 1'b0;
-        p1_candidates[2*w+1].valid = 1'b0;
-      end
-    end
-
-    // longest matching table provides the direction
-    provider = -1;
-    for (int t = 0; t < TABLES; t++) begin
-      hit[t] = tagged_rows[t].tag == p1_lookup.tagged_tag[t];
-      if (hit[t]) provider = t;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      p1_direction[s] = (provider >= 0) ? tagged_rows[provider[1:0]].counter[s][2] : bimodal_row[s][1];
-    end
-
-    p1_indirect_hit = !p1_gated && (indirect_entry.tag == p1_lookup.indirect_tag);
-  end
-
-  // first taken branch at or after the block start. Each candidate is weighed against the others
-  // in parallel, and the winner drives an and-or select, so the late direction bits pass through
-  // two gates rather than an exit encoder and an index mux.
-  always_comb begin
-    logic [BTB_SLOTS-1:0] taken;
-    logic [BTB_SLOTS-1:0] first;
-    logic [BTB_SLOTS-1:0][BTB_SLOTS-1:0] ahead;
-    for (int c = 0; c < BTB_SLOTS; c++) begin
-      taken[c] = p1_candidates[c].valid &&
-          (p1_candidates[c].offset >= p1_pc.addr[FETCH_OFFSET_W-1:1]) &&
-          ((p1_candidates[c].kind != KIND_COND) || p1_direction[p1_candidates[c].offset]);
-      for (int d = 0; d < BTB_SLOTS; d++) begin
-        ahead[c][d] = (d != c) && ((p1_candidates[d].offset < p1_candidates[c].offset) ||
-                                   ((p1_candidates[d].offset == p1_candidates[c].offset) && (d < c)));
-      end
-    end
-    for (int c = 0; c < BTB_SLOTS; c++) begin
-      first[c] = taken[c] && ((taken & ahead[c]) == '0);
-    end
-    p1_hit      = (taken != '0);
-    p1_exit     = '0;
-    p1_kind     = kind_e'('0);
-    p1_target   = '0;
-    p1_straddle = 1'b0;
-    for (int c = 0; c < BTB_SLOTS; c++) begin
-      p1_exit = p1_exit | (first[c] ? p1_candidates[c].offset : '0);
-      p1_kind = kind_e'(p1_kind | (first[c] ? p1_candidates[c].kind : kind_e'('0)));
-      p1_target = p1_target | (first[c] ? p1_candidates[c].target : '0);
-      p1_straddle = p1_straddle || (first[c] && (p1_candidates[c].offset == '1) &&
-                                    btb_ways[c>>1].payload[STRADDLE_BIT]);
-    end
-  end
+  // p1: the block's exit and target
+  dgf_fetch_resolve u_resolve (
+      .block_start   (p1_pc.addr[VADDR_W-1:1]),
+      .gated         (p1_gated),
+      .lookup        (p1_lookup),
+      .indirect_entry(indirect_entry),
+      .btb_ways      (btb_ways),
+      .bimodal_row   (bimodal_row),
+      .tagged_rows   (tagged_rows),
+      .hit           (p1_hit),
+      .exit_offset   (p1_exit),
+      .kind          (p1_kind),
+      .target        (p1_target),
+      .straddle      (p1_straddle),
+      .indirect_hit  (p1_indirect_hit)
+  );
 
   // branch-free filter
   dgf_fetch_filter u_filter (
@@ -793,66 +649,31 @@ module dgf_fetch
 
   assign predict.pred_target = pc_of(prediction_read_target);
 
-  // Branch records are taken from decode into registers and written a cycle later, so rename's
-  // ready, which is part of record_valid, ends at these registers. The lanes' fields load every
-  // cycle and the registered valid bits pick the lane.
+  // branch records
   always_comb begin
     for (int i = 0; i < DECODE_WIDTH; i++) begin
       predict.record_ready[i] = !records_full && rst_n;
       predict.record_idx[i]   = allocate_index;
-      taken_lanes[i]          = predict.record_valid[i] && !records_full && !backend_redirect;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_lanes <= '0;
-    end else begin
-      pending_lanes <= taken_lanes;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lane_offset   <= predict.record_offset;
-    lane_straddle <= predict.record_straddle;
-    lane_jalr     <= predict.record_jalr;
-    lane_call     <= predict.record_call;
-    lane_return   <= predict.record_return;
-    lane_ftq      <= predict.record_ftq;
-  end
-
-  // a younger back-end redirect drops the pending record with its group
-  assign pending_record  = pending_lanes != '0;
-  assign record_allocate = pending_record && !backend_redirect;
-
-  always_comb begin
-    allocate_record = '0;
-    pending_ftq = '0;
-    for (int i = 0; i < DECODE_WIDTH; i++) begin
-      if (pending_lanes[i]) begin
-        allocate_record.offset   = lane_offset[i];
-        allocate_record.straddle = lane_straddle[i];
-        allocate_record.jalr     = lane_jalr[i];
-        allocate_record.call     = lane_call[i];
-        allocate_record.ret      = lane_return[i];
-        pending_ftq              = lane_ftq[i];
-      end
-    end
-    allocate_record.block       = record_entry.pc[TARGET_W-1:OFFSET_W];
-    allocate_record.hist        = record_entry.hist;
-    allocate_record.ras_pointer = record_entry.ras_pointer;
-    allocate_record.ras_top     = record_entry.ras_top;
   end
 
   dgf_fetch_records u_records (
       .clk               (clk),
       .rst_n             (rst_n),
-      .allocate          (record_allocate),
-      .reserved          (pending_record),
-      .allocate_record   (allocate_record),
-      .write_index       (record_write_index),
+      .cancel            (backend_redirect),
+      .record_valid      (predict.record_valid),
+      .record_offset     (predict.record_offset),
+      .record_straddle   (predict.record_straddle),
+      .record_jalr       (predict.record_jalr),
+      .record_call       (predict.record_call),
+      .record_return     (predict.record_return),
+      .record_ftq        (predict.record_ftq),
+      .pending_ftq       (pending_ftq),
+      .pending_entry     (record_entry),
       .full              (records_full),
       .allocate_index    (allocate_index),
+      .resolve_hist      (resolve_hist),
+      .resolve_end       (resolve_end),
       .resolve           (branch.valid && branch.record_valid),
       .resolve_index     (branch.record),
       .resolve_taken     (branch.taken),
@@ -867,138 +688,47 @@ module dgf_fetch
       .train_taken       (train_taken),
       .train_mispredicted(train_mispredicted),
       .train_target      (train_target),
-      .train_done        (t_writing && !w_item.from_decode)
+      .train_done        (train_done)
   );
 
-  // training: a record is read, waits in t for an array read slot, and writes the arrays from w
-  // in the cycle after its read
-  assign t_lookup = lookup_of(t_item.block, t_item.hist, !t_item.from_decode);
-  assign w_lookup = lookup_of(w_item.block, w_item.hist, !w_item.from_decode);
-  assign t_free_next = !t_valid || train_grant;
-  assign fix_load = fix_valid && !a_issued && t_free_next;
-  assign train_read = train_available && !a_issued && !fix_valid && t_free_next;
-
-  // a waiting fix hurries the item ahead of it, so that jumps missed close together keep their fixes
-  assign train_grant = t_valid && !any_redirect &&
-      (!p0_wants || (t_wait == 2'(WaitLimit)) || t_item.from_decode || fix_valid);
-
-  // a fix still waiting is kept and a newer one dropped, so a run of jumps missed one after
-  // another is learned from the front and no jump loses its fix every time round
-  assign fix_take = decode_redirect && (!fix_valid || fix_load);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      a_issued  <= 1'b0;
-      t_valid   <= 1'b0;
-      t_writing <= 1'b0;
-      t_wait    <= '0;
-      fix_valid <= 1'b0;
-    end else begin
-      a_issued  <= train_read;
-      t_writing <= train_grant;
-      if (train_data_valid || fix_load) t_valid <= 1'b1;
-      else if (train_grant) t_valid <= 1'b0;
-      if (!t_valid || train_grant) t_wait <= '0;
-      else if (t_wait != 2'(WaitLimit)) t_wait <= t_wait + 1'b1;
-      if (fix_take) fix_valid <= 1'b1;
-      else if (fix_load) fix_valid <= 1'b0;
-    end
-  end
-
-  logic t_clk;
-  logic w_clk;
-  logic fix_clk;
-
-  dgf_clock_gate u_t_gate (
-      .clk        (clk),
-      .enable     (train_data_valid || fix_load),
-      .test_enable(1'b0),
-      .gated_clk  (t_clk)
-  );
-
-  dgf_clock_gate u_w_gate (
-      .clk        (clk),
-      .enable     (train_grant),
-      .test_enable(1'b0),
-      .gated_clk  (w_clk)
-  );
-
-  dgf_clock_gate u_fix_gate (
-      .clk        (clk),
-      .enable     (fix_take),
-      .test_enable(1'b0),
-      .gated_clk  (fix_clk)
-  );
-
-  always_ff @(posedge w_clk) w_item <= t_item;
-
-  always_ff @(posedge t_clk) begin
-    if (train_data_valid) begin
-      t_item.from_decode <= 1'b0;
-      t_item.remove <= 1'b0;
-      t_item.block <= read_record.block;
-      t_item.offset <= read_record.offset;
-      t_item.straddle <= read_record.straddle;
-      t_item.kind        <= !read_record.jalr ? KIND_COND : read_record.call ? KIND_INDIRECT_CALL :
-          read_record.ret ? KIND_RETURN : KIND_INDIRECT;
-      t_item.taken <= read_record.jalr || train_taken;
-      t_item.target <= train_target;
-      t_item.hist <= read_record.hist;
-    end else if (fix_load) begin
-      t_item.from_decode <= 1'b1;
-      t_item.remove      <= fix_remove;
-      t_item.block       <= fix_end[TARGET_W-1:OFFSET_W];
-      t_item.offset      <= fix_end[OFFSET_W-1:0];
-      t_item.straddle    <= fix_straddle;
-      t_item.kind        <= fix_call ? KIND_CALL : KIND_JUMP;
-      t_item.taken       <= !fix_remove;
-      t_item.target      <= fix_target;
-      t_item.hist        <= '0;
-    end
-  end
-
-  // btb fix after a decode redirect. The jump's end is found from the registered link, which keeps
-  // the subtraction off the path from decode.
-  assign fix_end = fix_link - target_t'({fix_straddle, !fix_straddle});
-
-  always_ff @(posedge fix_clk) begin
-    fix_remove   <= !predict.redirect_taken;
-    fix_call     <= predict.redirect_call;
-    fix_straddle <= predict.redirect_straddle;
-    fix_link     <= predict.redirect_link.addr[VADDR_W-1:1];
-    fix_target   <= predict.redirect_pc.addr[VADDR_W-1:1];
-  end
-
-  dgf_fetch_train u_train (
-      .item                (w_item),
-      .lookup              (w_lookup),
-      .replace_way         (replace_way),
+  // training
+  dgf_fetch_update u_update (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .any_redirect        (any_redirect),
+      .p0_wants            (p0_wants),
+      .train_grant         (train_grant),
+      .read_lookup         (t_lookup),
+      .train_available     (train_available),
+      .train_read          (train_read),
+      .record_valid        (train_data_valid),
+      .record              (read_record),
+      .record_taken        (train_taken),
+      .record_target       (train_target),
+      .train_done          (train_done),
+      .redirect            (decode_redirect),
+      .redirect_taken      (predict.redirect_taken),
+      .redirect_call       (predict.redirect_call),
+      .redirect_straddle   (predict.redirect_straddle),
+      .redirect_link       (predict.redirect_link.addr[VADDR_W-1:1]),
+      .redirect_target     (predict.redirect_pc.addr[VADDR_W-1:1]),
       .btb_ways            (btb_ways),
       .bimodal_row         (bimodal_row),
       .tagged_rows         (tagged_rows),
       .indirect_entry      (indirect_entry),
-      .btb_write           (btb_write_raw),
+      .btb_write_set       (btb_write_set),
+      .bimodal_write_set   (bimodal_write_set),
+      .tagged_write_set    (tagged_write_set),
+      .indirect_write_set  (indirect_write_set),
+      .btb_write           (btb_write),
       .btb_write_ways      (btb_write_ways),
-      .bimodal_write       (bimodal_write_raw),
+      .bimodal_write       (bimodal_write),
       .bimodal_write_row   (bimodal_write_row),
-      .tagged_write        (tagged_write_raw),
+      .tagged_write        (tagged_write),
       .tagged_write_row    (tagged_write_row),
-      .indirect_write      (indirect_write_raw),
+      .indirect_write      (indirect_write),
       .indirect_write_entry(indirect_write_entry)
   );
-
-  assign btb_write      = t_writing && btb_write_raw;
-  assign bimodal_write  = t_writing && bimodal_write_raw;
-  assign tagged_write   = {TABLES{t_writing}} & tagged_write_raw;
-  assign indirect_write = t_writing && indirect_write_raw;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      replace_way <= '0;
-    end else if (btb_write) begin
-      replace_way <= replace_way + 1'b1;
-    end
-  end
 
   // the icache could take a block that the predictor has not made
   assign events.fetch_stall = started && ftq.ready && !ftq.valid;

@@ -137,6 +137,14 @@ package dgf_fetch_pkg;
     target_t              ras_top;
   } record_t;
 
+  // a branch candidate of the block in p1
+  typedef struct packed {
+    logic    valid;
+    offset_t offset;
+    kind_e   kind;
+    target_t target;
+  } candidate_t;
+
   // fetch-target queue
   localparam int FTQ_POINTER_W = FTQ_IDX_W + 1;
 

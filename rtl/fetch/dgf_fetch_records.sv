@@ -2,34 +2,46 @@ module dgf_fetch_records
   import dgf_pkg::*;
   import dgf_fetch_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                                         clk,
+    input  logic                                         rst_n,
     // allocation from decode, written the cycle after decode takes its index
-    input  logic                        allocate,
-    input  logic                        reserved,
-    input  record_t                     allocate_record,
-    output brq_idx_t                    write_index,
-    output logic                        full,
-    output brq_idx_t                    allocate_index,
+    input  logic                                         cancel,
+    input  logic       [DECODE_WIDTH-1:0]                record_valid,
+    input  logic       [DECODE_WIDTH-1:0][ OFFSET_W-1:0] record_offset,
+    input  logic       [DECODE_WIDTH-1:0]                record_straddle,
+    input  logic       [DECODE_WIDTH-1:0]                record_jalr,
+    input  logic       [DECODE_WIDTH-1:0]                record_call,
+    input  logic       [DECODE_WIDTH-1:0]                record_return,
+    input  logic       [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] record_ftq,
+    output ftq_idx_t                                     pending_ftq,
+    // the block's entry supplies the address and repair state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ftq_entry_t                                   pending_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                         full,
+    output brq_idx_t                                     allocate_index,
     // resolution from the branch unit
-    input  logic                        resolve,
-    input  brq_idx_t                    resolve_index,
-    input  logic                        resolve_taken,
-    input  target_t                     resolve_target,
-    input  logic                        mispredict,
-    input  logic                        flush,
+    input  logic                                         resolve,
+    input  brq_idx_t                                     resolve_index,
+    input  logic                                         resolve_taken,
+    input  target_t                                      resolve_target,
+    input  logic                                         mispredict,
+    input  logic                                         flush,
     // release at commit
-    input  logic     [COMMIT_WIDTH-1:0] commit,
+    input  logic       [COMMIT_WIDTH-1:0]                commit,
+    // history of the resolving branch's record
+    output hist_t                                        resolve_hist,
+    output logic       [             1:0]                resolve_end,
     // repair read, one cycle after mispredict
-    output record_t                     read_record,
+    output record_t                                      read_record,
     // training, in order
-    output logic                        train_available,
-    input  logic                        train_read,
-    output logic                        train_data_valid,
-    output logic                        train_taken,
-    output logic                        train_mispredicted,
-    output target_t                     train_target,
-    input  logic                        train_done
+    output logic                                         train_available,
+    input  logic                                         train_read,
+    output logic                                         train_data_valid,
+    output logic                                         train_taken,
+    output logic                                         train_mispredicted,
+    output target_t                                      train_target,
+    input  logic                                         train_done
 );
 
   localparam int PointerWidth = BRQ_IDX_W + 1;
@@ -52,10 +64,91 @@ module dgf_fetch_records
     end
   end
 
+  // Records are taken from decode into registers and written a cycle later, so rename's ready,
+  // which is part of record_valid, ends at these registers. The lanes' fields load every cycle
+  // and the registered valid bits pick the lane.
+  logic [DECODE_WIDTH-1:0] pending_lanes;
+  logic pending;
+  logic allocate;
+  record_t allocate_record;
+  logic [DECODE_WIDTH-1:0][OFFSET_W-1:0] lane_offset;
+  logic [DECODE_WIDTH-1:0] lane_straddle;
+  logic [DECODE_WIDTH-1:0] lane_jalr;
+  logic [DECODE_WIDTH-1:0] lane_call;
+  logic [DECODE_WIDTH-1:0] lane_return;
+  logic [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] lane_ftq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_lanes <= '0;
+    end else begin
+      pending_lanes <= (full || cancel) ? '0 : record_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_offset   <= record_offset;
+    lane_straddle <= record_straddle;
+    lane_jalr     <= record_jalr;
+    lane_call     <= record_call;
+    lane_return   <= record_return;
+    lane_ftq      <= record_ftq;
+  end
+
+  // a younger back-end redirect drops the pending record with its group
+  assign pending  = pending_lanes != '0;
+  assign allocate = pending && !cancel;
+
+  always_comb begin
+    allocate_record = '0;
+    pending_ftq = '0;
+    for (int i = 0; i < DECODE_WIDTH; i++) begin
+      if (pending_lanes[i]) begin
+        allocate_record.offset   = lane_offset[i];
+        allocate_record.straddle = lane_straddle[i];
+        allocate_record.jalr     = lane_jalr[i];
+        allocate_record.call     = lane_call[i];
+        allocate_record.ret      = lane_return[i];
+        pending_ftq              = lane_ftq[i];
+      end
+    end
+    allocate_record.block       = pending_entry.pc[TARGET_W-1:OFFSET_W];
+    allocate_record.hist        = pending_entry.hist;
+    allocate_record.ras_pointer = pending_entry.ras_pointer;
+    allocate_record.ras_top     = pending_entry.ras_top;
+  end
+
   // a record taken but not yet written counts as allocated
-  assign full            = (tail - head + pointer_t'(reserved)) == pointer_t'(BRQ_DEPTH);
-  assign write_index     = tail[BRQ_IDX_W-1:0];
-  assign allocate_index  = tail[BRQ_IDX_W-1:0] + BRQ_IDX_W'(reserved);
+  assign full           = (tail - head + pointer_t'(pending)) == pointer_t'(BRQ_DEPTH);
+  assign allocate_index = tail[BRQ_IDX_W-1:0] + BRQ_IDX_W'(pending);
+
+  // history of each record, kept in flops so a mispredict repairs it in its own cycle
+  hist_t record_hist[BRQ_DEPTH];
+  logic [1:0] record_end[BRQ_DEPTH];
+
+  for (genvar r = 0; r < BRQ_DEPTH; r++) begin : g_record
+    logic record_clk;
+    hist_t hist;
+    logic [1:0] end_bits;
+
+    dgf_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (allocate && (tail[BRQ_IDX_W-1:0] == brq_idx_t'(r))),
+        .test_enable(1'b0),
+        .gated_clk  (record_clk)
+    );
+
+    always_ff @(posedge record_clk) begin
+      hist     <= allocate_record.hist;
+      end_bits <= allocate_record.offset[1:0];
+    end
+
+    assign record_hist[r] = hist;
+    assign record_end[r]  = end_bits;
+  end
+
+  assign resolve_hist    = record_hist[resolve_index];
+  assign resolve_end     = record_end[resolve_index];
   assign train_available = (read_next != committed) && !mispredict;
   assign read_enable     = mispredict || train_read;
   assign read_address    = mispredict ? resolve_index : read_next[BRQ_IDX_W-1:0];

@@ -571,7 +571,8 @@ module tb_fetch;
   always @(posedge clk) begin
     if (rst_n && dut.tage_read) begin
       if (dut.train_grant) begin
-        check_lookup(dut.t_item.block, dut.t_item.from_decode ? '0 : dut.t_item.hist, "training");
+        check_lookup(dut.u_update.t_item.block,
+                     dut.u_update.t_item.from_decode ? '0 : dut.u_update.t_item.hist, "training");
       end else begin
         check_lookup(dut.p0_pc.addr[47:5], dut.p0_hist, "lookup");
       end
