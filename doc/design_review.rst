@@ -147,8 +147,9 @@ Findings
        override enter only the last level of P0's multiplexer. P2 trains
        from its own compare with the current entries, so an allocation
        never makes a second entry for one block address.
-     - ``make synth`` of the fetch unit and of the core; loop rates of
-       ``make measure``; ``dgf_fetch_chk`` (no two valid entries match)
+     - ``make synth`` of the fetch unit and of the core; loops of one and
+       two blocks in ``tb_fetch``; ``dgf_fetch_chk`` (no two valid
+       entries match)
    * - DR-22
      - An alternating branch held in the micro-BTB is overridden and
        invalidated on every not-taken trip, so its counter never acts and

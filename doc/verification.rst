@@ -437,6 +437,16 @@ half a xorshift bit. The number of taken and not-taken paths is checked
 against a count kept without branches, and every instruction against the
 reference model.
 
+The fetch unit testbench (``tb_fetch``) runs a loop of one block and a loop
+of two blocks, and fails when either predicts fewer than 0.95 blocks a
+cycle while the FTQ has room, or when the loop of one block counts fewer
+micro-BTB redirects (event 28) than nine in ten of its blocks or more than
+two overrides (event 29). A block whose last branch alternates is run 60
+times, and the test fails when an override of that block invalidates its
+micro-BTB entry or the entry never redirects. The bound checker
+``dgf_fetch_chk`` asserts in every cycle that no two valid micro-BTB
+entries hold the same tag.
+
 Corner cases
 ------------
 
