@@ -697,6 +697,7 @@ module dgf_fetch
       .rst_n               (rst_n),
       .any_redirect        (any_redirect),
       .p0_wants            (p0_wants),
+      .fetch_ahead         (used >= ftq_pointer_t'(FTQ_DEPTH / 2)),
       .train_grant         (train_grant),
       .read_lookup         (t_lookup),
       .train_available     (train_available),

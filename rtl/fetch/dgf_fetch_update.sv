@@ -7,6 +7,7 @@ module dgf_fetch_update
     // competition with p0 for the array read port
     input  logic                                                   any_redirect,
     input  logic                                                   p0_wants,
+    input  logic                                                   fetch_ahead,
     output logic                                                   train_grant,
     output lookup_t                                                read_lookup,
     // committed branch records, in order
@@ -84,8 +85,10 @@ module dgf_fetch_update
   assign train_read = train_available && !a_issued && !fix_valid && t_free_next;
 
   // a waiting fix hurries the item ahead of it, so that jumps missed close together keep their fixes
+  // and an item goes first whenever fetch is far ahead, because a lost launch then costs decode
+  // nothing while a late item holds its branch record
   assign train_grant = t_valid && !any_redirect &&
-      (!p0_wants || (t_wait == 2'(WaitLimit)) || t_item.from_decode || fix_valid);
+      (!p0_wants || fetch_ahead || (t_wait == 2'(WaitLimit)) || t_item.from_decode || fix_valid);
 
   // a fix still waiting is kept and a newer one dropped, so a run of jumps missed one after
   // another is learned from the front and no jump loses its fix every time round
