@@ -349,6 +349,14 @@ with the tagged tables like any other.
 The records' histories are also kept in flops beside the record RAM,
 because the RAM is read a cycle too late for a mispredict.
 
+Training and lookup share one read port of each array. A record waiting to
+train takes the read ahead of P0 when P0 has no block to launch, when the
+FTQ holds eight blocks or more, or when it has waited three cycles. At
+eight blocks fetch is far enough ahead of decode that a lost launch costs
+nothing, while a record that waits keeps its place in the record queue and
+can stall decode. A loop of one block therefore needs two array reads a
+round at the core, one for its block and one for its record.
+
 Decode
 ------
 
@@ -465,6 +473,43 @@ ending in the flags, D2 and the present bits) and at the D2 register
 link). None starts in rename. The failing paths that start in rename's
 output stage run through dispatch into the issue queues (-150 ps at worst)
 and through the branch-record handshake into fetch (-89 ps at worst).
+
+Fetch timing
+------------
+
+The fetch paths were shortened as follows, none of which changes a
+prediction or the cycle in which it is made:
+
+* Branch records and block releases from decode end in registers in
+  dgf_fetch, as described under Decode, and the FTQ has its own read port
+  for a decode redirect, a record and a release.
+* The indirect target replaces the BTB target in P2, not in P1, so the
+  first-taken select of P1 ends in the P2 target register.
+* A short BTB target adds 12 bits and takes the bits above from the block
+  address as is or plus or minus one, which are formed before the BTB is
+  read.
+* The next block in order and the upper bits of a return link come from a
+  P2 register loaded with the P1 block address plus one.
+
+The table gives the figures of ``make synth SYNTH_UNITS=dgf_fetch`` at the
+slow corner before the micro-BTB and after it with these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - dgf_fetch alone (``make synth``)
+     - Cells
+     - Macros
+     - Worst slack (ps)
+   * - Before
+     - 22,981
+     - 20
+     - -15.5
+   * - After
+     - 29,191
+     - 20
+     - 57.3
 
 Events
 ------

@@ -107,7 +107,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
-| dgf_fetch | 23,083 | 20 | 30,000 | 7.9 |
+| dgf_fetch | 29,191 | 20 | 30,000 | 57.3 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
 | dgf_decode | 20,257 | 0 | 22,000 | 24.1 |
 | dgf_rename | 27,654 | 11 | 28,000 | 187.4 |
