@@ -253,24 +253,39 @@ the full predictor would not. Decode and the branch unit correct the full
 prediction as they do without a micro-BTB. A redirect in the cycle of a
 hit wins P0 and the hit block never reaches P2, so it trains nothing.
 
-The figures below come from ``make measure``.
+The fetch unit testbench (``tb_fetch``) measures the micro-BTB alone, as the
+share of blocks launched two cycles earlier that P2 holds, so a taken exit
+that costs a bubble gives 0.5. On the core, ``make measure`` gives the
+cycles a round of the loop inside one block in ``straddle_loop`` and of
+matmul's warm pass over its 8,000 inner rounds, outer loops included.
 
 .. list-table::
    :header-rows: 1
    :widths: 60 20 20
 
-   * - Figure (``make measure``)
+   * - Figure
      - Result
      - Target
-   * - Loop of one block, cycles a round
-     - not yet measured
+   * - Loop of one block, blocks a cycle (``tb_fetch``)
+     - 1.00
      - 1
-   * - Loop of two blocks, cycles a round
-     - not yet measured
+   * - Loop of two blocks, blocks a cycle (``tb_fetch``)
+     - 1.00
+     - 1
+   * - Loop of one block on the core, cycles a round (``make measure``,
+       ``straddle_loop``)
+     - STRADDLE_INSIDE
+     - 1
+   * - matmul on the core, cycles an inner round (``make measure``)
+     - 3.78
      - 2
-   * - matmul inner loop, cycles a round
-     - not yet measured
-     - 2
+
+On the core a loop of one block needs two reads of the predictor arrays a
+round, one for its block and one to train its branch record, and the
+arrays have one read port, so it cannot run at one round a cycle.
+matmul's inner loop has seven instructions, and its ``bne`` is the first
+instruction of the next block, so a round reads the arrays for two blocks
+and trains one record, three reads in all.
 
 Arrays and history
 ------------------

@@ -90,8 +90,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
 | Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.02 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.03 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.37 read bytes a cycle on AXI, and 15.11 with write-backs mixed in (8.29 read, 6.82 write) | close to 16 bytes a cycle at the AXI port | `make measure`, `make test` (l2_bandwidth) |
-| Core cells after synthesis, SRAM macros excluded | 495,649 (152 macros) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -692.7 ps with ideal wires; the synthesis tool's layout estimate meets the clock with 77 ps to spare | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 497,093 (152 macros) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -295.8 ps with ideal wires; the synthesis tool's layout estimate meets the clock with 16 ps to spare | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.4%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.5%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
@@ -121,20 +121,20 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_l2 | 14,728 | 68 | 15,000 | 148.2 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
-The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires):
+The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires). This run was taken before dgf_fetch was split into its present modules and before training took the array read ahead of P0; those two changes were synthesized with the unit alone only.
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_fetch.u_arrays.g_tagged.u_tagged.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -692.7 | 56 |
-| `u_fetch.u_arrays.u_indirect.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -634.9 | 7 |
-| `u_fetch.u_arrays.g_tagged.u_tagged.g_macro.last_read_row` | -629.4 | 3 |
-| `u_fetch.p1_lookup` | -625.8 | 32 |
-| `u_fetch.hist_q` | -475.7 | 32 |
-| `u_fetch.u_ras.g_entry.value` | -444.5 | 752 |
-| `u_fetch.u_ras.pointer` | -374.3 | 3 |
-| `u_mmu.g_walker.u_walker.entry` | -303.8 | 33 |
-| `u_fetch.u_ras.g_entry.u_gate.gate_cell` | -300.1 | 16 |
-| `u_fetch.p2_btb_target` | -293.0 | 17 |
+| `u_rob.u_array.event_q` | -295.8 | 80 |
+| `u_fpu.u_fp1.u_div.sum_q` | -274.8 | 57 |
+| `u_issue.g_queue.u_queue.src_q` | -269.6 | 309 |
+| `u_decode.u_align.buffer_flags` | -247.1 | 99 |
+| `u_rob.u_array.done_first` | -216.3 | 160 |
+| `u_fpu.u_fp1.u_div.carry_q` | -196.6 | 57 |
+| `u_fpu.u_fma.s3_product_q` | -195.3 | 8 |
+| `u_rob.u_array.done_second` | -194.0 | 160 |
+| `u_decode.u_align.buffer_present` | -192.7 | 2 |
+| `u_lsu.u_lq.bus_error` | -173.4 | 44 |
 
 ## Known issues
 
@@ -148,8 +148,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
-- The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core meets the cell limit with 497,093 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 295.8 ps, although the synthesis tool's layout estimate meets it with 16 ps to spare. Rename's ready now ends in registers at dgf_fetch's edge, because branch records and block releases are written there a cycle after decode hands them over. The worst groups (timing table above) are in the ROB's event and completion registers, fp1's divider, the issue queues' sources and decode's fetch buffer. In the core, 15 end points of dgf_fetch still fail, by up to 43.8 ps, all on the BTB write data from the training register, although dgf_fetch alone meets the clock with 57.3 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
