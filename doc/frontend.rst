@@ -274,7 +274,7 @@ matmul's warm pass over its 8,000 inner rounds, outer loops included.
      - 1
    * - Loop of one block on the core, cycles a round (``make measure``,
        ``straddle_loop``)
-     - STRADDLE_INSIDE
+     - 2.24
      - 1
    * - matmul on the core, cycles an inner round (``make measure``)
      - 3.78
@@ -573,7 +573,11 @@ core's own counters by ``make measure``.
        that straddles two blocks, against the same loop inside one block
        (400 rounds each; limit 2.5 cycles a round, and no more than the
        loop inside one block)
-     - 2.43 against 2.47
+     - 2.40 against 2.24
+
+A straddling branch is never held in the micro-BTB, so its loop still
+needs two blocks a round, while the loop inside one block runs from the
+micro-BTB. The straddling loop is therefore now slower than the other.
 
 Straight-line ALU code falls short of four macro-ops a cycle because only
 three pipes execute plain ALU micro-ops (ALU0, ALU1 and ALU-BR), each one a

@@ -143,6 +143,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The IPC over the integer kernels is 1.01 against the target of 1.4 (`make measure`, which also prints each kernel's lost cycles by event). Sort, hash and fsm are held by data-dependent mispredicts, which take about 80% of sort's cycles and 60% of hash's and fsm's; crc32 runs at its loop-carried chain of 8 cycles a byte, and list loses one cycle a node because oldest-first select gives the single load pipe to the node's older value load before its next-pointer load. Full issue queues in crc32 and list are a symptom of these chains, not a cause.
 - The breakdown of lost cycles in `make measure` leaves 40% to 70% of each kernel's cycles unaccounted, because no event counts cycles in which decode and dispatch move fewer than four macro-ops without stalling.
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
+- The micro-BTB launches a block a cycle in the fetch unit's own testbench, but on the core a loop of one block takes 2.24 cycles a round against one, and matmul's inner loop 3.78 cycles a round against its load-pipe bound of two (`make measure`; `doc/frontend.rst`). Training and lookup share the predictor arrays' one read port, so every round also spends a read on its branch record, and matmul's loop spans two blocks. A loop of two blocks has no program of its own on the core.
+- straddle_loop's loop closed by a straddling branch (2.40 cycles a round) is now slower than the same loop inside one block (2.24), against the rule that it be no slower, because the micro-BTB holds no straddling branch (`make measure`).
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
