@@ -82,7 +82,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Tests, including every program on the core with each retired instruction compared | 180 of 180 pass, among them all 130 programs and two runs with a reset under traffic; `dv/known_failures.txt` lists none | all | `make test` |
-| IPC over the eight integer kernels, warm caches, from the core's counters | 1.01 (sort 0.65, hash 0.81, fsm 0.90, strsearch 1.03, crc32 1.13, list 1.31, matmul 1.51, sieve 1.53) | at least 1.4 | `make measure` |
+| IPC over the eight integer kernels, warm caches, from the core's counters | 1.07 (sort 0.65, hash 0.83, fsm 0.99, strsearch 1.04, crc32 1.13, list 1.31, matmul 1.95, sieve 1.65) | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14 | at most 13 in the best case | `make measure` |
 | Straight-line ALU code | 2.97 macro-ops a cycle | 4 | `make measure` |
@@ -140,7 +140,7 @@ The ten worst failing path groups of the whole core, by the register at the end 
 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
-- The IPC over the integer kernels is 1.01 against the target of 1.4 (`make measure`, which also prints each kernel's lost cycles by event). Sort, hash and fsm are held by data-dependent mispredicts, which take about 80% of sort's cycles and 60% of hash's and fsm's; crc32 runs at its loop-carried chain of 8 cycles a byte, and list loses one cycle a node because oldest-first select gives the single load pipe to the node's older value load before its next-pointer load. Full issue queues in crc32 and list are a symptom of these chains, not a cause.
+- The IPC over the integer kernels is 1.07 against the target of 1.4 (`make measure`, which also prints each kernel's lost cycles by event). Sort, hash and fsm are held by data-dependent mispredicts, which take about 80% of sort's cycles and 60% of hash's and fsm's; crc32 runs at its loop-carried chain of 8 cycles a byte, and list loses one cycle a node because oldest-first select gives the single load pipe to the node's older value load before its next-pointer load. Full issue queues in crc32 and list are a symptom of these chains, not a cause.
 - The breakdown of lost cycles in `make measure` leaves 40% to 70% of each kernel's cycles unaccounted, because no event counts cycles in which decode and dispatch move fewer than four macro-ops without stalling.
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
 - The micro-BTB launches a block a cycle in the fetch unit's own testbench, but on the core a loop of one block takes 2.24 cycles a round against one, and matmul's inner loop 3.78 cycles a round against its load-pipe bound of two (`make measure`; `doc/frontend.rst`). Training and lookup share the predictor arrays' one read port, so every round also spends a read on its branch record, and matmul's loop spans two blocks. A loop of two blocks has no program of its own on the core.
