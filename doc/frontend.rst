@@ -281,44 +281,34 @@ matmul's warm pass over its 8,000 inner rounds, outer loops included.
      - 2
 
 The eight integer kernels reach the IPC below with the micro-BTB
-(``make measure``), against the figures after the earlier front-end changes
-in the table at the end of this chapter. The best case from a mispredicted
-branch's F1 to the correct path's F1 stays at 12 cycles.
+(``make measure``), against 1.01 over all eight before it. The best case
+from a mispredicted branch's F1 to the correct path's F1 stays at 12
+cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 60 40
 
    * - Kernel
      - IPC
-     - Before the micro-BTB
    * - sort
-     - 0.65
      - 0.65
    * - hash
      - 0.83
-     - 0.81
    * - fsm
      - 0.99
-     - 0.90
    * - strsearch
      - 1.04
-     - 1.03
    * - crc32
-     - 1.13
      - 1.13
    * - sieve
      - 1.65
-     - 1.53
    * - list
      - 1.31
-     - 1.28
    * - matmul
      - 1.95
-     - 1.51
    * - All eight (target 1.4)
      - 1.07
-     - 1.01
 
 On the core a loop of one block needs two reads of the predictor arrays a
 round, one for its block and one to train its branch record, and the
