@@ -222,7 +222,9 @@ match the block. The rules are applied in this order:
 
    * - Case in P2
      - Action
-   * - A matching entry's exit is before the block's start offset
+   * - A matching entry's exit is before the block's start offset, or the
+       entry that matches is not the one that hit in P1 (it was written in
+       between)
      - None.
    * - A matching entry, P2 predicts a taken exit with the same exit and
        target
