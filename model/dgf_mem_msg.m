@@ -2,6 +2,9 @@
 -- so every fill evicts. One i/o register sits behind the uncached path.
 -- Every store writes the complement of the line's current value, so any
 -- stale copy returned to a load shows up as a data mismatch.
+-- A line fill waits in the l2 fill buffer, which has a place for each l2
+-- mshr, until it has been both forwarded to the d-cache and written into
+-- the l2 array, in either order.
 
 const
   LINES: 2;
@@ -9,12 +12,16 @@ const
   L2_MSHRS: 2;
   L2_WBS: 2;
   UC_WRITES: 2;
+  -- the two runs: cacheable traffic alone, and with the uncached path
+  UNCACHED: false;
 
   -- hazard rules of the design; clearing one reproduces its counterexample
   WAIT_DC_WB: true;
   WAIT_AXI_WB: true;
   WAIT_UC_WRITES: true;
   DROP_FAILED_STORE: true;
+  KEEP_FILL_MSHR: true;
+  WB_REPLACES_BUFFER: true;
 
 type
   LineId: 0..LINES-1;
@@ -50,12 +57,15 @@ type
     data: Value;
   end;
 
-  L2MshrState: enum { LM_IDLE, LM_AR, LM_FILLED };
+  L2MshrState: enum { LM_IDLE, LM_AR, LM_BUF };
   L2Mshr: record
     state: L2MshrState;
     line: LineId;
     requester: DcMshrId;
     data: Value;
+    dirty: boolean;
+    answered: boolean;
+    written: boolean;
   end;
 
   L2Wb: record
@@ -141,10 +151,26 @@ begin
   return dc_wb.state != DW_IDLE & dc_wb.line = line;
 end;
 
+-- an mshr holds its line until its buffered fill is written
+function l2_mshr_holds(m: L2MshrId): boolean;
+begin
+  return l2_mshr[m].state != LM_IDLE &
+    (KEEP_FILL_MSHR | l2_mshr[m].state != LM_BUF | !l2_mshr[m].answered);
+end;
+
 function l2_has_mshr(line: LineId): boolean;
 begin
   return exists m: L2MshrId do
-    l2_mshr[m].state != LM_IDLE & l2_mshr[m].line = line
+    l2_mshr_holds(m) & l2_mshr[m].line = line
+  endexists;
+end;
+
+-- the line's fill sits in the buffer and the d-cache already has it
+function l2_buffered(line: LineId): boolean;
+begin
+  return exists m: L2MshrId do
+    l2_mshr_holds(m) & l2_mshr[m].line = line &
+    l2_mshr[m].state = LM_BUF & l2_mshr[m].answered
   endexists;
 end;
 
@@ -203,6 +229,9 @@ begin
   undefine l2_mshr[m].line;
   undefine l2_mshr[m].requester;
   undefine l2_mshr[m].data;
+  undefine l2_mshr[m].dirty;
+  undefine l2_mshr[m].answered;
+  undefine l2_mshr[m].written;
 end;
 
 procedure idle_drain();
@@ -286,7 +315,7 @@ end;
 
 -- an i/o load at the head of the rob holds back the commit of younger stores
 rule "uncached store commit"
-  drain.state = DR_IDLE & uc_read = UR_IDLE
+  UNCACHED & drain.state = DR_IDLE & uc_read = UR_IDLE
 ==>
 begin
   drain.state := DR_UNCACHED;
@@ -296,7 +325,7 @@ end;
 
 -- an i/o load is sent only when it is oldest and no store is left in the queue
 rule "uncached load issue"
-  uc_read = UR_IDLE & drain.state = DR_IDLE
+  UNCACHED & uc_read = UR_IDLE & drain.state = DR_IDLE
 ==>
 begin
   uc_read := UR_HELD;
@@ -471,10 +500,12 @@ end;
 
 -- l2
 
+-- a request for a line whose fill is still buffered waits for its write
 ruleset d: DcMshrId do
   rule "l2 takes a fill request"
     dc_mshr[d].state = DM_REQ &
     !(WAIT_AXI_WB & l2_wb_holds(dc_mshr[d].line)) &
+    !l2_buffered(dc_mshr[d].line) &
     ((l2.valid & l2.tag = dc_mshr[d].line) |
      exists m: L2MshrId do l2_mshr[m].state = LM_IDLE endexists)
   ==>
@@ -494,6 +525,9 @@ ruleset d: DcMshrId do
           l2_mshr[m].state := LM_AR;
           l2_mshr[m].line := line;
           l2_mshr[m].requester := d;
+          l2_mshr[m].answered := false;
+          l2_mshr[m].written := false;
+          l2_mshr[m].dirty := false;
           dc_mshr[d].state := DM_WAIT;
         endif;
       endfor;
@@ -501,54 +535,82 @@ ruleset d: DcMshrId do
   end;
 end;
 
+-- a buffered fill is forwarded to the d-cache and written into the l2
+-- array in either order, and leaves the buffer after both
 ruleset m: L2MshrId do
-  rule "l2 fill installs"
-    l2_mshr[m].state = LM_FILLED &
-    (!(l2.valid & l2.dirty) | l2_wb_free())
+  rule "l2 forwards a buffered fill"
+    l2_mshr[m].state = LM_BUF & !l2_mshr[m].answered
   ==>
   var line: LineId;
       d: DcMshrId;
   begin
     line := l2_mshr[m].line;
     d := l2_mshr[m].requester;
-    if l2.valid & l2.tag = line then
-      error "fill of a line already in the l2";
-    endif;
     if dc_mshr[d].state != DM_WAIT | dc_mshr[d].line != line then
       error "fill data for a d-cache mshr that does not expect it";
     endif;
-    l2_evict();
-    l2.valid := true;
-    l2.tag := line;
-    l2.dirty := false;
-    l2.data := l2_mshr[m].data;
     dc_mshr[d].state := DM_FILLED;
     dc_mshr[d].data := l2_mshr[m].data;
     dc_mshr[d].err := false;
-    free_l2_mshr(m);
+    l2_mshr[m].answered := true;
+    undefine l2_mshr[m].requester;
+    if l2_mshr[m].written then
+      free_l2_mshr(m);
+    endif;
+  end;
+
+  -- the bank write takes the line's own way when the array has it
+  rule "l2 writes a buffered fill"
+    l2_mshr[m].state = LM_BUF & !l2_mshr[m].written &
+    ((l2.valid & l2.tag = l2_mshr[m].line) | !(l2.valid & l2.dirty) | l2_wb_free())
+  ==>
+  begin
+    if !(l2.valid & l2.tag = l2_mshr[m].line) then
+      l2_evict();
+    endif;
+    l2.valid := true;
+    l2.tag := l2_mshr[m].line;
+    l2.dirty := l2_mshr[m].dirty;
+    l2.data := l2_mshr[m].data;
+    l2_mshr[m].written := true;
+    undefine l2_mshr[m].dirty;
+    if l2_mshr[m].answered then
+      free_l2_mshr(m);
+    endif;
   end;
 end;
 
 -- a write-back to the l2 is a request for the line and waits for an axi
--- write-back of the same line
+-- write-back of the same line; one to a line whose fill is still buffered
+-- replaces the buffered data
 rule "l2 takes a write-back"
   dc_wb.state = DW_PUT &
   !(WAIT_AXI_WB & l2_wb_holds(dc_wb.line)) &
-  ((l2.valid & l2.tag = dc_wb.line) | !(l2.valid & l2.dirty) | l2_wb_free())
+  (l2_buffered(dc_wb.line) |
+   (l2.valid & l2.tag = dc_wb.line) | !(l2.valid & l2.dirty) | l2_wb_free())
 ==>
 var line: LineId;
 begin
   line := dc_wb.line;
-  if l2_has_mshr(line) then
+  if l2_has_mshr(line) & !l2_buffered(line) then
     error "write-back of a line the l2 is filling";
   endif;
-  if !(l2.valid & l2.tag = line) then
-    l2_evict();
+  if l2_buffered(line) & WB_REPLACES_BUFFER then
+    for m: L2MshrId do
+      if l2_mshr_holds(m) & l2_mshr[m].line = line then
+        l2_mshr[m].data := dc_wb.data;
+        l2_mshr[m].dirty := true;
+      endif;
+    endfor;
+  else
+    if !(l2.valid & l2.tag = line) then
+      l2_evict();
+    endif;
+    l2.valid := true;
+    l2.tag := line;
+    l2.dirty := true;
+    l2.data := dc_wb.data;
   endif;
-  l2.valid := true;
-  l2.tag := line;
-  l2.dirty := true;
-  l2.data := dc_wb.data;
   dc_wb.state := DW_ACK;
 end;
 
@@ -589,7 +651,7 @@ ruleset m: L2MshrId; e: boolean do
       dc_mshr[d].err := true;
       free_l2_mshr(m);
     else
-      l2_mshr[m].state := LM_FILLED;
+      l2_mshr[m].state := LM_BUF;
       l2_mshr[m].data := mem[l2_mshr[m].line];
     endif;
   end;
@@ -655,7 +717,7 @@ invariant "one mshr per line in the d-cache"
 
 invariant "one mshr per line in the l2"
   forall a: L2MshrId do forall b: L2MshrId do
-    (a != b & l2_mshr[a].state != LM_IDLE & l2_mshr[b].state != LM_IDLE)
+    (a != b & l2_mshr_holds(a) & l2_mshr_holds(b))
       -> l2_mshr[a].line != l2_mshr[b].line
   endforall endforall;
 

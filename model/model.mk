@@ -6,7 +6,10 @@ MURPHI_TIMEOUT := 600
 # lsu pipeline sizes checked, as loads-stores-words
 MURPHI_LSU_SIZES := 1-2-1 2-1-1
 
-MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB WAIT_UC_WRITES DROP_FAILED_STORE
+# the message model runs once for cacheable traffic and once, at one line and one of each
+# buffer, with the uncached path
+MURPHI_MSG_RULES := WAIT_DC_WB WAIT_AXI_WB DROP_FAILED_STORE KEEP_FILL_MSHR WB_REPLACES_BUFFER
+MURPHI_MSG_IO_RULES := WAIT_UC_WRITES
 MURPHI_LSU_RULES := LQ_ADDR_AT_AG KEEP_LANDED_DATA DRAIN_BYPASS ATOMIC_NO_FORWARD STA_SEARCH
 MURPHI_ORDER_RULES := CLEAR_LFST_AT_STA CLEAR_LFST_ON_SQUASH RESTORE_LFST_ON_SQUASH STORE_SET_ORDER \
 	STA_SEARCH
@@ -16,11 +19,13 @@ MURPHI_SPLIT_DATA_RULES := SPLIT_SEARCH_BOTH SPLIT_WAKE_AT_LO SPLIT_KEEP_UNTIL_H
 	SPLIT_LOAD_READ_AT_LO SPLIT_KEEP_HI_FAULT
 MURPHI_SPLIT_PROGRESS_RULES := SPLIT_KEEP_HALF_RESULT DTLB_KEEP_OLDEST
 
-MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/lsu_order.pass \
+MURPHI_RUNS := $(MURPHI_BUILD)/mem_msg.pass $(MURPHI_BUILD)/mem_msg_io.pass \
+	$(MURPHI_BUILD)/lsu_order.pass \
 	$(MURPHI_BUILD)/lsu_split_data.pass $(MURPHI_BUILD)/lsu_split_progress.pass \
 	$(foreach size,$(MURPHI_LSU_SIZES),$(MURPHI_BUILD)/lsu_pipe_$(size).pass)
 
 MURPHI_VARIANTS := $(foreach rule,$(MURPHI_MSG_RULES),$(MURPHI_BUILD)/mem_msg_no_$(rule).fail) \
+	$(foreach rule,$(MURPHI_MSG_IO_RULES),$(MURPHI_BUILD)/mem_msg_io_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_LSU_RULES),$(MURPHI_BUILD)/lsu_pipe_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_ORDER_RULES),$(MURPHI_BUILD)/lsu_order_no_$(rule).fail) \
 	$(foreach rule,$(MURPHI_SPLIT_DATA_RULES),$(MURPHI_BUILD)/lsu_split_data_no_$(rule).fail) \
@@ -44,6 +49,12 @@ $(MURPHI_BUILD)/lsu_pipe_%.m: $(MURPHI_DIR)/dgf_lsu_pipe.m | $(MURPHI_BUILD)
 $(MURPHI_BUILD)/mem_msg.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
 	cp $< $@
 
+$(MURPHI_BUILD)/mem_msg_io.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
+	sed -e 's/^  UNCACHED: [a-z]*;/  UNCACHED: true;/' -e 's/^  LINES: [0-9]*;/  LINES: 1;/' \
+	    -e 's/^  DC_MSHRS: [0-9]*;/  DC_MSHRS: 1;/' -e 's/^  L2_MSHRS: [0-9]*;/  L2_MSHRS: 1;/' \
+	    -e 's/^  L2_WBS: [0-9]*;/  L2_WBS: 1;/' $< > $@
+	grep -q '^  UNCACHED: true;' $@
+
 $(MURPHI_BUILD)/lsu_order.m: $(MURPHI_DIR)/dgf_lsu_order.m | $(MURPHI_BUILD)
 	cp $< $@
 
@@ -55,6 +66,10 @@ $(MURPHI_BUILD)/lsu_split_progress.m: $(MURPHI_DIR)/dgf_lsu_split.m | $(MURPHI_B
 
 # copies with one design rule switched off
 $(MURPHI_BUILD)/mem_msg_no_%.m: $(MURPHI_DIR)/dgf_mem_msg.m | $(MURPHI_BUILD)
+	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
+	grep -q '^  $*: false;' $@
+
+$(MURPHI_BUILD)/mem_msg_io_no_%.m: $(MURPHI_BUILD)/mem_msg_io.m
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
