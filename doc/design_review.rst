@@ -268,3 +268,33 @@ with the rule below removed.
      - high
      - A split load has read its lower doubleword from its LO pass on.
      - ``tb_lsu`` (``lsu_misaligned``); split-store model
+
+L2 fill forwarding
+------------------
+
+The change to forward L2 fills before they are written into the L2 banks
+was reviewed before it was built, and the message model was extended
+with the fill buffer first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - A store's line is filled through the L2 fill buffer, which waits
+       for a free bank cycle. The D-cache dirties the line, evicts it and
+       writes it back, the write-back lands in the L2 banks, and the
+       buffered fill then overwrites it with the old data, so a later
+       read returns stale bytes.
+     - high
+     - The L2 MSHR keeps the line until its buffered fill is in the
+       banks, and requests for the line wait for it. A write-back of the
+       line writes the banks and drops the beats still owed to them.
+     - Message model (``make model``, and ``make model-variants`` with
+       ``KEEP_FILL_MSHR`` and ``WB_REPLACES_BUFFER`` removed); ``tb_l2``
+       (``l2``, which fails unless a write-back met a buffered fill)

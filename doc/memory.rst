@@ -376,6 +376,10 @@ holds the eight ways, each a valid bit and the 28-bit physical tag
   MSHR. The store-queue head then moves on.
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A
   failed uncached write is dropped and recorded with kind 2.
+* An L2 fill is held in the L2 fill buffer until it has been answered and
+  written into the banks, in either order, and its L2 MSHR holds the line
+  until then. A request for the line waits for the MSHR, and a D-cache
+  write-back of the line replaces the buffered data (see L2 fill buffer).
 
 Page-table port
 ~~~~~~~~~~~~~~~
@@ -848,36 +852,83 @@ Events 21 to 24 of the performance counters count near prefetches that
 allocated an MSHR, far prefetches sent to the L2, first demand hits to
 prefetched lines, and demand misses that joined a prefetch's MSHR.
 
-L2 bandwidth
-------------
+L2 fill buffer
+--------------
 
 A line miss takes one two-cycle lookup in the L2 pipe. The lookup writes
-the new line's tag as valid at once, because the MSHR keeps every request
-for the line out of the pipe until the fill is complete, so the fill needs
-no lookup of its own. The last beat of a demand fill is written to its bank
-while the other three banks read the first three beats, and the line goes
-to the requester in the next cycle.
+the new line's tag as valid at once and evicts the victim then, because
+the MSHR keeps every request for the line out of the pipe until the line
+is in the banks, so the fill needs no lookup of its own.
 
-That cycle is lost when the requester had a line answer less than four
-cycles before, when the pipe answers the same requester then, or when the
-banks are busy. The beat is then written alone and the answer follows from
-all four banks in a later cycle in which the pipe neither answers nor uses
-the banks. A read hit that would answer a requester less than four cycles
-after its last line answer is refused and offered again. Only a fill that
-returned an error goes through the pipe, to clear its tag and answer with
-the error.
+Each beat of a line fill is written, as it arrives, into the fill
+buffer's store, which has one place for every beat of every L2 MSHR (64
+beats of 16 bytes in a two-port register file). The store never runs out
+of room, so RREADY depends only on the reset walk and on the holding
+register of an uncached beat, and read data may interleave across IDs
+without limit. An error on any beat marks the fill as failed. A failed
+fill goes through the pipe, which clears its tag and answers the
+requester with the error. Beats of it that already reached the banks are
+harmless, because the tag is cleared.
+
+Every arriving beat is also passed through a one-beat write stage to its
+bank in the next cycle, unless the pipe uses the banks in that cycle.
+
+One demand fill at a time is assembled from the R channel as its beats
+arrive, and is answered in the cycle after its last beat when its
+requester had no line answer in the four cycles before, no pipe answer
+to that requester is due in that cycle, and no answer job of the same
+requester is running. Any other demand fill joins a queue of lines owed
+an answer, oldest first. An answer job reads the line's four beats from
+the store in four consecutive cycles, and the line leaves for the
+requester in the cycle after the last read. A job starts when the
+requester's last line answer is at least four cycles older than the
+answer the job will give and no pipe lookup in progress answers that
+requester with a line. While a job runs, the pipe gives no line answer
+to its requester and starts no request of it whose response would meet
+the job's answer. A far prefetch's fill owes no answer.
+
+A beat that missed its bank is written again from the store. A job's
+reads pass through the write stage when no beat arrives in that cycle,
+and otherwise one beat is read at a time in a cycle without a job. When
+every L2 MSHR is busy, or a request waits for a line that has an MSHR,
+and a line has been answered but not written, no new job starts, and the
+pipe does not start in the cycle of such a read, so the banks are free
+when the beat reaches them. The banks are therefore written from the
+fill buffer only in cycles the pipe leaves free, and a bank write never
+delays an answer.
+
+The MSHR of a buffered fill stays busy until the line has been answered
+and every beat is in its bank. Until then the following rules hold:
+
+* A read or prefetch of the line waits, as for any line with an MSHR, and
+  is answered from the banks once the MSHR is free.
+* A D-cache write-back of the line, which can only arrive after the
+  answer, hits the tag written at the miss, writes all four banks and
+  sets the dirty bit as any write-back hit does. The beats still owed to
+  the banks are dropped, so the buffer's old data never lands over the
+  written line.
+* A beat in the write stage lands only if it is still owed in the cycle
+  it is written, which covers a beat read just before the write-back
+  dropped it.
 
 The L2 keeps up to six AXI write-backs outstanding (write IDs 0 to 5),
 each until its write response, behind one write-back buffer that holds a
 victim from its bank read until its last beat is sent.
 
-The L2's own testbench measures the AXI data channels with 40 cycles of
-memory latency, no back-pressure and no errors (test ``l2_bandwidth``).
-The I-cache port keeps both of its misses open and the D-cache port all ten
-of its MSHRs, every request to a line never seen before, with far
-prefetches whenever every D-cache MSHR is busy. In the mixed phase every
-other D-cache request is a write-back of a new line, which later leaves the
-L2 dirty. Each phase is measured over its last 5,000 cycles.
+L2 bandwidth
+------------
+
+The L2 is specified to sustain at least 15.5 bytes a cycle on the AXI
+read channel with 40 cycles of memory latency, with reads alone and with
+write-backs mixed in. The L2's own testbench measures the AXI data
+channels with 40 cycles of memory latency, no back-pressure and no errors
+(test ``l2_bandwidth``). The I-cache port keeps both of its misses open
+and the D-cache port all ten of its MSHRs, every request to a line never
+seen before, with far prefetches whenever every D-cache MSHR is busy. In
+the mixed phase every other D-cache request is a write-back of a new
+line, which later leaves the L2 dirty. Each phase is measured over its
+last 5,000 cycles. Test ``l2_bandwidth`` checks the bounds below, and
+test ``l2_bandwidth_target`` checks the specified figure.
 
 .. list-table::
    :header-rows: 1
@@ -889,21 +940,23 @@ L2 dirty. Each phase is measured over its last 5,000 cycles.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 14.37
+     - 14.56
      - 0
-     - 15
+     - 14
      - 13.5 of reads
    * - Reads and write-backs
-     - 8.29
-     - 6.82
-     - 13
+     - 8.59
+     - 6.80
+     - 11
      - 14.0 of reads and writes
 
-In the reads-only phase most of the remaining loss is in the banks. About
-half of the fill answers miss their cycle, and each late answer reads all
-four banks in a cycle in which no beat can be written, so the read channel
-waits. The D-cache's demand lines are the ones that collide, because its
-answers must be four cycles apart.
+Neither phase reaches the specified 15.5 bytes a cycle. With reads alone
+the requesters bound the rate: twelve demand misses at most, and far
+prefetches only while all ten D-cache MSHRs are busy, are too few lines
+in flight to cover 40 cycles of latency plus the fill and answer time at
+16 bytes a cycle. A demand fill whose beats interleave with another
+assembled fill, or whose requester had an answer in the four cycles
+before, waits for an answer job, which adds five cycles.
 
 Protocol models
 ---------------
@@ -919,10 +972,12 @@ Message model
 
 ``dgf_mem_msg.m`` holds one D-cache way and one L2 way shared by two
 cacheable lines, so every fill evicts, with two D-cache MSHRs, one D-cache
-write-back buffer, two L2 MSHRs, two L2 write-back buffers, one uncached
-read and two uncached writes outstanding. The core side issues loads,
-committed stores, I/O stores and I/O loads in any order the pipeline
-allows. The AXI slave answers reads and writes in any order and may
+write-back buffer, two L2 MSHRs with their fill-buffer places, two L2
+write-back buffers, one uncached read and two uncached writes outstanding.
+A good L2 fill enters the fill buffer, and its forward to the D-cache and
+its write into the L2 way are two separate events that may come in either
+order. The core side issues loads, committed stores, I/O stores and I/O
+loads in any order the pipeline allows. The AXI slave answers reads and writes in any order and may
 return an error on any response. Each store writes the complement of the
 line's current value, so a stale copy anywhere is caught.
 
@@ -930,9 +985,11 @@ The model checks that:
 
 * every load and uncached read returns the last value written,
 * a message that its receiver's state does not expect (a write-back of a
-  line the L2 is filling, a second fill request for a line, a fill of a
-  line already present, a response for an MSHR that does not wait for
-  one) is an error,
+  line the L2 is still fetching, a second fill request for a line, a fill
+  of a line already present, a response for an MSHR that does not wait
+  for one) is an error,
+* a read of a line whose write-back met its still-buffered fill returns
+  the written data (review row DR-15),
 * no two MSHRs of one cache hold the same line and no two AXI write-backs
   of one line are outstanding,
 * from every reachable state all requests can complete (a liveness
@@ -1057,10 +1114,16 @@ Results
      - States
      - Time (s)
      - Result
-   * - Message
-     - as above
-     - 11,032,116
-     - 183
+   * - Message, cacheable
+     - as above, uncached path off
+     - 623,949
+     - 236
+     - no error
+   * - Message, uncached
+     - one line, one MSHR and one write-back buffer in each cache, two
+       uncached writes
+     - 9,300
+     - 1
      - no error
    * - LSU pipeline
      - 1 load, 2 stores, 1 word
@@ -1132,7 +1195,15 @@ pipeline and merging.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the
-four-beat structure of a burst (a fill is one message).
+four-beat structure of a burst (a fill is one message). With the fill
+buffer added, the whole model ran past five minutes, so it runs twice:
+once with cacheable traffic alone at the sizes above, and once with the
+uncached path at one line, one MSHR in each cache and one L2 write-back
+buffer. No run therefore has uncached accesses beside two cacheable lines
+or two MSHRs, and the top-level ordering tests cover that mix. The fill
+buffer's bank write is one event, so a bank write that misses its cycle
+and is repeated, and the drop of owed beats racing a beat already in the
+write stage, are covered only by the L2 testbench's data checks.
 
 Decisions made while modelling
 ------------------------------
@@ -1174,6 +1245,21 @@ Decisions made while modelling
    * - Can fill data block the write-back acknowledgement?
      - No. The MSHR holds the fill until the victim has a write-back
        slot, and the acknowledgement travels on its own path.
+   * - How long does an L2 MSHR keep a buffered fill's line?
+     - Until the fill is both answered and in the banks. Freed at the
+       answer, a write-back of the line lands in the banks and the
+       buffered fill overwrites it (``KEEP_FILL_MSHR``, review row
+       DR-15).
+   * - Where does a write-back of a buffered line go?
+     - Into the banks, and the beats still owed to them are dropped.
+       Written beside the buffer, the old beats land over it
+       (``WB_REPLACES_BUFFER``).
+   * - Is a read of a buffered line answered from the buffer?
+     - No, it waits for the MSHR like any request for a line being
+       filled. Such a read needs the line to have been answered and
+       evicted from the L1 first, which is rare, and the model shows no
+       hang from the wait. The store has one place per MSHR, so it never
+       fills and RREADY is never held low for it.
    * - When is a last-fetched-store entry cleared?
      - When the STA of its store executes. Cleared at the drain, a load
        dispatched between that STA and the drain waits for a broadcast
@@ -1274,6 +1360,19 @@ model's comparison passes and the stated AXI order holds.
        holds kind 3 and the line address, and the bus-error interrupt is
        taken once enabled. Without the rule the store-queue head never
        moves.
+   * - ``tb_l2`` (``l2``), directed write-back to a buffered fill
+     - ``KEEP_FILL_MSHR``
+     - The D-cache reads line A and writes it back at once with new data
+       while I-cache traffic keeps the L2 banks busy, so A's fill is still
+       in the fill buffer. A later read of A returns the new data. The
+       case repeats until the L2 has dropped buffered beats for a
+       write-back at least once. Without the rule the MSHR is freed at
+       the answer, the write-back lands in the banks and the buffered fill
+       overwrites it, as in review row DR-15.
+   * - ``tb_l2`` (``l2``), the same case
+     - ``WB_REPLACES_BUFFER``
+     - As above. Without the rule the write-back lands in the banks while
+       the buffer keeps the old data, which is written over it.
    * - ``dv/tests/cases/directed/lsu_sta_same_cycle.S``
      - ``LQ_ADDR_AT_AG``
      - A store whose address comes from a divide, then a load of the same

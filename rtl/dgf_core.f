@@ -108,6 +108,7 @@ rtl/mmu/dgf_mmu_walk_cache.sv
 rtl/mmu/dgf_tlb.sv
 rtl/l2/dgf_l2.sv
 rtl/l2/dgf_l2_writer.sv
+rtl/l2/dgf_l2_fill.sv
 rtl/rob/dgf_rob.sv
 rtl/rob/dgf_rob_array.sv
 rtl/rob/dgf_rob_commit.sv

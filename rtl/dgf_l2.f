@@ -8,5 +8,9 @@ rtl/common/dgf_ram_1p_macro.sv
 rtl/common/dgf_ram_1p.sv
 rtl/common/dgf_fifo.sv
 rtl/l2/dgf_l2_pkg.sv
+rtl/common/dgf_ram_1r1w_macro.sv
+rtl/common/dgf_ram_1r1w.sv
+rtl/common/dgf_clock_gate.sv
 rtl/l2/dgf_l2_writer.sv
+rtl/l2/dgf_l2_fill.sv
 rtl/l2/dgf_l2.sv

@@ -11,7 +11,7 @@ module dgf_l2_chk
     input logic [1:0] line_response,
     input logic icache_line_request,
 
-    input logic [L2_MSHRS-1:0][1:0] mshr_state,
+    input logic [L2_MSHRS-1:0][2:0] mshr_state,
     input logic [L2_MSHRS-1:0][PADDR_W-1:LINE_OFFSET_W] mshr_line,
     input logic [3:0] slot_busy,
     input logic [3:0][PADDR_W-1:LINE_OFFSET_W] slot_line,
@@ -113,7 +113,7 @@ module dgf_l2_chk
   // one miss register per line, one write-back per line, never both
   logic [L2_MSHRS-1:0] mshr_busy;
   always_comb begin
-    for (int m = 0; m < L2_MSHRS; m++) mshr_busy[m] = (mshr_state[m] != 2'd0);
+    for (int m = 0; m < L2_MSHRS; m++) mshr_busy[m] = (mshr_state[m] != 3'd0);
   end
 
   always @(posedge clk) begin

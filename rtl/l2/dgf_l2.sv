@@ -168,22 +168,36 @@ module dgf_l2
   logic [L2Ports-1:0][2:0] line_gap;
   logic [L2Ports-1:0][2:0] line_gap_next;
   logic [L2Ports-1:0] gap_ok;
-  logic [L2Ports-1:0] gap_clear;
-  logic fill_answer;
-  logic fill_now;
-  logic [L2_MSHRS-1:0] late_ready;
-  l2_mshr_id_t late_pick;
-  logic late_port;
-  logic late_inject;
   logic lookup_line_any;
   logic lookup_line_to;
   logic [L2Ports-1:0] lookup_line_port;
   logic fill_conflict;
-  logic fill_resp_valid_q;
-  logic fill_resp_port_q;
-  logic [L2_REQ_ID_W-1:0] fill_resp_id_q;
-  beat_t fill_beat_q;
   logic [L2_MSHRS-1:0] fill_ready;
+
+  // fill buffer
+  logic [L2_MSHRS-1:0] buffer_answered;
+  logic [L2_MSHRS-1:0] buffer_release;
+  logic buffer_start;
+  logic buffer_start_port;
+  logic buffer_bypass;
+  logic buffer_bypass_port;
+  logic [L2Ports-1:0] buffer_bypass_allowed;
+  logic buffer_job_active;
+  logic buffer_job_port;
+  logic [L2Ports-1:0] buffer_block_port;
+  logic buffer_hold_pipe;
+  logic [L2Ports-1:0] buffer_answer_allowed;
+  logic buffer_bank_write;
+  logic [BeatWidth-1:0] buffer_bank_beat;
+  logic [SetWidth+L2WayWidth-1:0] buffer_bank_index;
+  beat_t buffer_bank_data;
+  logic buffer_answer_valid;
+  logic buffer_answer_port;
+  logic [L2_REQ_ID_W-1:0] buffer_answer_id;
+  logic [LINE_BYTES*8-1:0] buffer_answer_data;
+  logic buffer_cancel;
+  logic writes_first_q;
+  logic buffered_wait;
   logic fill_any;
   l2_mshr_id_t fill_id;
   logic [L2Ports-1:0] port_eligible;
@@ -193,12 +207,12 @@ module dgf_l2
 
   always_comb begin
     for (int p = 0; p < L2Ports; p++) begin
-      port_eligible[p] = port_valid[p] && !(ready_q && (ready_port_q == 1'(p)));
+      port_eligible[p] = port_valid[p] && !(ready_q && (ready_port_q == 1'(p))) &&
+          !buffer_block_port[p];
     end
     for (int m = 0; m < L2_MSHRS; m++) begin
       fill_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && mshr_error[m] &&
-          (mshr_prefetch[m] || gap_ok[mshr_port[m]]);
-      late_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && !mshr_error[m];
+          (mshr_prefetch[m] || gap_ok[mshr_port[m]]) && !buffer_block_port[mshr_port[m]];
     end
   end
 
@@ -212,9 +226,10 @@ module dgf_l2
   end
 
   // round robin between the two requesters
-  assign pick_port  = (port_eligible[rr_port]) ? rr_port : !rr_port;
-  assign start_fill = (pipe_state == PIPE_IDLE) && !walking && fill_any;
-  assign start_port = (pipe_state == PIPE_IDLE) && !walking && !fill_any && (|port_eligible);
+  assign pick_port = (port_eligible[rr_port]) ? rr_port : !rr_port;
+  assign start_fill = (pipe_state == PIPE_IDLE) && !walking && !buffer_hold_pipe && fill_any;
+  assign start_port = (pipe_state == PIPE_IDLE) && !walking && !buffer_hold_pipe && !fill_any &&
+      (|port_eligible);
 
   // the request or fill under lookup
   mem_kind_e op_kind_q;
@@ -258,6 +273,10 @@ module dgf_l2
   l2_line_t start_line;
   logic mshr_match_next;
   logic slot_match_next;
+  logic buffered_match;
+  logic buffered_match_next;
+  l2_mshr_id_t buffered_mshr;
+  l2_mshr_id_t buffered_mshr_next;
 
   always_comb begin
     mshr_free_any = 1'b0;
@@ -284,8 +303,14 @@ module dgf_l2
 
   always_comb begin
     mshr_match_next = 1'b0;
+    buffered_match_next = 1'b0;
+    buffered_mshr_next = '0;
     for (int m = 0; m < L2_MSHRS; m++) begin
-      if ((mshr_state[m] != L2_MSHR_FREE) && (mshr_line[m] == start_line)) mshr_match_next = 1'b1;
+      if ((mshr_state[m] != L2_MSHR_FREE) && (mshr_line[m] == start_line)) begin
+        mshr_match_next = 1'b1;
+        buffered_mshr_next = l2_mshr_id_t'(m);
+        buffered_match_next = (mshr_state[m] == L2_MSHR_BUFFERED) && buffer_answered[m];
+      end
     end
     slot_match_next = 1'b0;
     for (int s = 0; s < WritebackSlots; s++) begin
@@ -318,6 +343,8 @@ module dgf_l2
       hit_gap_ok <= gap_ok[pick_port];
       mshr_match <= mshr_match_next;
       slot_match <= slot_match_next;
+      buffered_match <= buffered_match_next;
+      buffered_mshr <= buffered_mshr_next;
       victim_ok <= !(&reserved_next);
       reserved_lookup <= reserved_next;
       pointer_way_q <= pointer_way;
@@ -381,7 +408,8 @@ module dgf_l2
   assign wb_room = !wb_busy && slot_free_any;
   // a fill answer made as this lookup started is not in the gap it was started with, so a line
   // answer to the same requester waits for a later lookup
-  assign fill_conflict = (fill_resp_valid_q && (fill_resp_port_q == lookup_line_to)) ||
+  assign fill_conflict = (buffer_job_active && (buffer_job_port == lookup_line_to)) ||
+      (buffer_answer_valid && (buffer_answer_port == lookup_line_to)) ||
       (hold_valid_q && (hold_kind_q == MEM_READ_LINE) && (hold_port_q == lookup_line_to));
   assign do_fill = lookup && (op_kind == OP_FILL) && !fill_conflict;
 
@@ -412,9 +440,10 @@ module dgf_l2
           accept = 1'b1;
           prefetch_drop = 1'b1;
         end
-        // only the d-cache port writes
+        // only the d-cache port writes. a write-back of a line whose fill is still buffered
+        // writes the banks now, and the beats still owed to them are dropped
         MEM_WRITE_LINE:
-        if (op_port && !mshr_match && !slot_match) begin
+        if (op_port && (!mshr_match || (buffered_match && hit)) && !slot_match) begin
           if (hit) begin
             accept = 1'b1;
             write_hit = 1'b1;
@@ -440,6 +469,7 @@ module dgf_l2
   end
 
   assign evict = (read_miss || write_miss) && victim_dirty;
+  assign buffer_cancel = write_hit && buffered_match;
 
   always_comb begin
     respond = 1'b0;
@@ -499,121 +529,49 @@ module dgf_l2
     end
   end
 
-  // banks: the pipe first, fill beats in the other cycles
-  localparam int BeatPlaceWidth = SetWidth + L2WayWidth + BeatWidth;
-  localparam int BeatOwnerWidth = 3 + L2_REQ_ID_W;
-  localparam int ReadEntryWidth = AXI_ID_W + AXI_DATA_W + 1 + BeatOwnerWidth + BeatPlaceWidth;
-
-  logic [ReadEntryWidth-1:0] read_push_data;
-  logic [ReadEntryWidth-1:0] read_pop_data;
+  // banks: the pipe first, fill-buffer beats in the other cycles
   l2_mshr_id_t arrive_mshr;
-  logic [SetWidth+L2WayWidth-1:0] beat_index;
-  logic [BeatWidth-1:0] beat_number;
-  logic read_push_ready;
-  logic read_pop_valid;
-  logic read_pop;
-  logic [AXI_ID_W-1:0] beat_id;
-  beat_t beat_data;
-  logic beat_error;
-  logic beat_uncached;
-  l2_mshr_id_t beat_mshr;
-  logic beat_line_error;
-  logic beat_prefetch;
-  logic beat_port;
-  logic [L2_REQ_ID_W-1:0] beat_req_id;
-  logic beat_last;
-  logic banks_free;
+  logic arrive;
+  logic arrive_uncached;
+  logic arrive_last;
+  logic arrive_line_error;
+  logic uc_beat_valid;
+  beat_t uc_beat_data;
+  logic uc_beat_error;
   logic pipe_banks;
   logic write_now;
   logic bank_valid_q;
+  logic [BEATS_PER_LINE-1:0] bank_pipe_q;
   logic bank_write_q;
   logic [SetWidth+L2WayWidth-1:0] bank_index_q;
+  logic [L2_MSHRS-1:0][SetWidth+L2WayWidth-1:0] mshr_index;
 
-  // the fill's place in the banks and its requester are looked up as each beat arrives, beats
-  // of one id being in order, so the pop side needs no search of the miss registers. the
-  // error bit gathers the errors of the line's beats so far
+  // beats of one id arrive in order, so the miss register's beat count places each one
   assign arrive_mshr = axi.rid[L2MshrWidth-1:0];
-  assign read_push_data = {
-    axi.rid,
-    axi.rdata,
-    (axi.rresp != AXI_RESP_OKAY),
-    mshr_error[arrive_mshr] || (axi.rresp != AXI_RESP_OKAY),
-    mshr_prefetch[arrive_mshr],
-    mshr_port[arrive_mshr],
-    mshr_req_id[arrive_mshr],
-    set_of(mshr_line[arrive_mshr]),
-    mshr_way[arrive_mshr],
-    mshr_beat[arrive_mshr]
-  };
-  assign {
-    beat_id,
-    beat_data,
-    beat_error,
-    beat_line_error,
-    beat_prefetch,
-    beat_port,
-    beat_req_id,
-    beat_index,
-    beat_number
-  } = read_pop_data;
-  assign beat_uncached = (beat_id == AXI_UNCACHED_ID);
-  assign beat_mshr = beat_id[L2MshrWidth-1:0];
-  assign beat_last = (beat_number == BeatWidth'(BEATS_PER_LINE - 1));
+  assign arrive = axi.rvalid && axi.rready;
+  assign arrive_uncached = (axi.rid == AXI_UNCACHED_ID);
+  assign arrive_last = (mshr_beat[arrive_mshr] == BeatWidth'(BEATS_PER_LINE - 1));
+  assign arrive_line_error = mshr_error[arrive_mshr] || (axi.rresp != AXI_RESP_OKAY);
   // the banks are read or written the cycle after the lookup decides, from registers
-  assign banks_free = !bank_valid_q;
   assign write_now = write_hit || (write_miss && !victim_dirty);
   assign pipe_banks = (do_fill && respond_banks && respond) || (read_hit && respond_banks) ||
       evict || write_now;
 
-  // the last beat of a good demand fill is written while the other banks read the first three
-  // beats, and the line leaves in the next cycle. the miss made the tag valid, so the fill
-  // needs no lookup
-  assign fill_answer = read_pop_valid && !beat_uncached && beat_last && !beat_prefetch &&
-      !beat_line_error;
-  assign lookup_line_port[0] = lookup_line_any && !lookup_line_to;
-  assign lookup_line_port[1] = lookup_line_any && lookup_line_to;
-  assign fill_now = fill_answer && banks_free && gap_clear[beat_port] &&
-      !lookup_line_port[beat_port] && !(hold_valid_q && (hold_port_q == beat_port));
-  assign read_pop = read_pop_valid && (beat_uncached ? uc_response_go : banks_free);
-
-  // a fill answer that missed its cycle waits in the miss register and goes out as the pipe
-  // would answer a hit, in a cycle in which the pipe neither answers nor uses the banks next
-  always_comb begin
-    late_pick = '0;
-    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
-      if (late_ready[m]) late_pick = l2_mshr_id_t'(m);
-    end
-  end
-
-  assign late_port = mshr_port[late_pick];
-  assign late_inject = (|late_ready) && !walking && !respond && !pipe_banks &&
-      (pipe_state != PIPE_WRITE) && !fill_answer && (line_gap[late_port] <= 3'd1);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank_valid_q <= 1'b0;
+      bank_pipe_q  <= '0;
       bank_write_q <= 1'b0;
-      fill_resp_valid_q <= 1'b0;
     end else begin
-      bank_valid_q <= pipe_banks || (pipe_state == PIPE_WRITE) || late_inject;
+      bank_valid_q <= pipe_banks || (pipe_state == PIPE_WRITE);
+      bank_pipe_q  <= {BEATS_PER_LINE{pipe_banks || (pipe_state == PIPE_WRITE)}};
       bank_write_q <= write_now || (pipe_state == PIPE_WRITE);
-      fill_resp_valid_q <= fill_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_now) begin
-      fill_resp_port_q <= beat_port;
-      fill_resp_id_q <= beat_req_id;
-      fill_beat_q <= beat_data;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pipe_state == PIPE_WRITE) begin
       bank_index_q <= {op_set, pending_way};
-    end else if (late_inject) begin
-      bank_index_q <= {set_of(mshr_line[late_pick]), mshr_way[late_pick]};
     end else if (do_fill) begin
       bank_index_q <= {op_set, mshr_way[op_mshr]};
     end else if (hit) begin
@@ -623,50 +581,116 @@ module dgf_l2
     end
   end
 
-  // a bank's address and data follow the fill beat whenever the pipe leaves the bank alone and
-  // the beat is for it, or is a last beat that may read the line back, and only the enable
-  // waits for the beat's turn; this keeps the beat buffer's decode off the wide fan-out to the
-  // macros
+  // a bank's address and data follow the buffer's beat whenever the pipe leaves the banks
+  // alone, and only the enable waits for the beat's bank. each bank selects on its own copy of
+  // the pipe's flag, which splits the fan-out to the macro pins
   always_comb begin
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
-      bank_en[b] = bank_valid_q || fill_now ||
-          (read_pop && !beat_uncached && (beat_number == BeatWidth'(b)));
+      bank_en[b] = bank_pipe_q[b] || (buffer_bank_write && (buffer_bank_beat == BeatWidth'(b)));
       bank_we[b] = bank_write_q;
       bank_addr[b] = bank_index_q;
       bank_wdata[b] = dcache.req_data[b*AXI_DATA_W+:AXI_DATA_W];
-      if (!bank_valid_q && ((beat_number == BeatWidth'(b)) || beat_last)) begin
-        bank_we[b] = (beat_number == BeatWidth'(b));
-        bank_addr[b] = beat_index;
-        bank_wdata[b] = beat_data;
+      if (!bank_pipe_q[b]) begin
+        bank_we[b] = 1'b1;
+        bank_addr[b] = buffer_bank_index;
+        bank_wdata[b] = buffer_bank_data;
       end
     end
   end
 
-  // the buffer's own ready already reflects its fill level
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ReadBufferDepth+1)-1:0] read_count;
-  logic read_full;
-  logic read_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      mshr_index[m] = {set_of(mshr_line[m]), mshr_way[m]};
+    end
+  end
 
-  dgf_fifo #(
-      .DEPTH(ReadBufferDepth),
-      .WIDTH(ReadEntryWidth)
-  ) read_buffer (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(axi.rvalid && axi.rready),
-      .push_ready(read_push_ready),
-      .push_data (read_push_data),
-      .pop_valid (read_pop_valid),
-      .pop_ready (read_pop),
-      .pop_data  (read_pop_data),
-      .count     (read_count),
-      .full      (read_full),
-      .empty     (read_empty)
+  // a line answer needs exactly four cycles since the last one to the same requester, and no
+  // pipe response may meet it
+  always_comb begin
+    for (int p = 0; p < L2Ports; p++) begin
+      buffer_answer_allowed[p] = !walking && (line_gap[p] <= 3'd4) && !lookup_line_port[p];
+      buffer_bypass_allowed[p] = (line_gap[p] == '0) && !lookup_line_port[p] &&
+          !(hold_valid_q && (hold_port_q == 1'(p)));
+    end
+  end
+
+  assign lookup_line_port[0] = lookup_line_any && !lookup_line_to;
+  assign lookup_line_port[1] = lookup_line_any && lookup_line_to;
+
+  dgf_l2_fill #(
+      .INDEX_W(SetWidth + L2WayWidth)
+  ) fill_buffer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_valid      (arrive && !arrive_uncached),
+      .beat_mshr       (arrive_mshr),
+      .beat_number     (mshr_beat[arrive_mshr]),
+      .beat_data       (axi.rdata),
+      .beat_answer     (!mshr_prefetch[arrive_mshr]),
+      .line_done       (arrive && !arrive_uncached && arrive_last && !arrive_line_error),
+      .line_failed     (arrive && !arrive_uncached && arrive_last && arrive_line_error),
+      .mshr_index      (mshr_index),
+      .mshr_port       (mshr_port),
+      .mshr_req_id     (mshr_req_id),
+      .banks_busy      (bank_valid_q),
+      .pipe_idle       (pipe_state == PIPE_IDLE),
+      .writes_first    (writes_first_q),
+      .answer_allowed  (buffer_answer_allowed),
+      .bypass_allowed  (buffer_bypass_allowed),
+      .cancel_valid    (buffer_cancel),
+      .cancel_mshr     (buffered_mshr),
+      .answered        (buffer_answered),
+      .release_mshr    (buffer_release),
+      .start_valid     (buffer_start),
+      .start_port      (buffer_start_port),
+      .bypass_start    (buffer_bypass),
+      .bypass_port     (buffer_bypass_port),
+      .job_active      (buffer_job_active),
+      .job_port        (buffer_job_port),
+      .block_port      (buffer_block_port),
+      .hold_pipe       (buffer_hold_pipe),
+      .bank_write      (buffer_bank_write),
+      .bank_write_beat (buffer_bank_beat),
+      .bank_write_index(buffer_bank_index),
+      .bank_write_data (buffer_bank_data),
+      .answer_valid    (buffer_answer_valid),
+      .answer_port     (buffer_answer_port),
+      .answer_id       (buffer_answer_id),
+      .answer_data     (buffer_answer_data)
   );
 
-  assign axi.rready = read_push_ready && !walking;
+  // buffered lines go to the banks ahead of new jobs when every miss register is busy, or
+  // while a request waits for one of them
+
+  assign buffered_wait = lookup && (op_kind == OP_PORT) && mshr_match && !accept;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_first_q <= 1'b0;
+    end else begin
+      writes_first_q <= !mshr_free_any || buffered_wait || (writes_first_q && !(|buffer_release));
+    end
+  end
+
+  // an uncached beat waits here for its requester's response cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_beat_valid <= 1'b0;
+    end else if (arrive && arrive_uncached) begin
+      uc_beat_valid <= 1'b1;
+    end else if (uc_response_go) begin
+      uc_beat_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive && arrive_uncached) begin
+      uc_beat_data  <= axi.rdata;
+      uc_beat_error <= (axi.rresp != AXI_RESP_OKAY);
+    end
+  end
+
+  assign axi.rready = !walking && !uc_beat_valid;
 
   // pipe sequencing
 
@@ -740,22 +764,22 @@ module dgf_l2
         mshr_state[ar_mshr] <= L2_MSHR_WAIT;
       end
       // only a failed fill goes through the pipe, to drop its tag and answer with the error
-      if (read_pop && !beat_uncached && beat_last) begin
-        mshr_state[beat_mshr] <= (beat_line_error || (fill_answer && !fill_now)) ? L2_MSHR_FILLED :
-            L2_MSHR_FREE;
+      if (arrive && !arrive_uncached && arrive_last) begin
+        mshr_state[arrive_mshr] <= arrive_line_error ? L2_MSHR_FILLED : L2_MSHR_BUFFERED;
       end
       if (do_fill) begin
         mshr_state[op_mshr] <= L2_MSHR_FREE;
       end
-      if (late_inject) begin
-        mshr_state[late_pick] <= L2_MSHR_FREE;
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        if (buffer_release[m]) mshr_state[m] <= L2_MSHR_FREE;
       end
     end
   end
 
-  // a free register takes the fields of every lookup; only its state says whether it holds them
+  // a free register takes the fields of every lookup; only its state says whether it holds them.
+  // with none free the fields are left alone, because a held fill still reads its own
   always_ff @(posedge clk) begin
-    if (lookup) begin
+    if (lookup && mshr_free_any) begin
       mshr_line[mshr_free_id] <= op_line;
       mshr_way[mshr_free_id] <= victim_way;
       mshr_port[mshr_free_id] <= op_port;
@@ -764,7 +788,7 @@ module dgf_l2
       mshr_error[mshr_free_id] <= 1'b0;
       mshr_beat[mshr_free_id] <= '0;
     end
-    if (axi.rvalid && axi.rready && (axi.rid != AXI_UNCACHED_ID)) begin
+    if (arrive && !arrive_uncached) begin
       mshr_beat[arrive_mshr]  <= mshr_beat[arrive_mshr] + 1'b1;
       mshr_error[arrive_mshr] <= mshr_error[arrive_mshr] || (axi.rresp != AXI_RESP_OKAY);
     end
@@ -871,11 +895,10 @@ module dgf_l2
   end
 
   // responses: the pipe's own go out two cycles after the lookup, after the request's
-  // ready, and an uncached read's in any cycle its requester is not answered from the
-  // pipe. fill beats leave the banks alone while a line waits in the read data
-  assign uc_response_go = read_pop_valid && beat_uncached &&
+  // ready, and an uncached read's in any cycle its requester has no other response
+  assign uc_response_go = uc_beat_valid &&
       !(resp_valid_q && (resp_port_q == uc_read_port)) &&
-      !(fill_resp_valid_q && (fill_resp_port_q == uc_read_port));
+      !(buffer_answer_valid && (buffer_answer_port == uc_read_port));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -883,14 +906,12 @@ module dgf_l2
       resp_valid_q <= 1'b0;
       line_gap <= '0;
       gap_ok <= '1;
-      gap_clear <= '1;
     end else begin
-      hold_valid_q <= respond || late_inject;
+      hold_valid_q <= respond;
       resp_valid_q <= hold_valid_q;
       line_gap <= line_gap_next;
       for (int p = 0; p < L2Ports; p++) begin
         gap_ok[p] <= (line_gap_next[p] <= 3'(LineResponseGap - 2));
-        gap_clear[p] <= (line_gap_next[p] == '0);
       end
     end
   end
@@ -902,12 +923,13 @@ module dgf_l2
     if (respond && (respond_kind == MEM_READ_LINE)) begin
       line_gap_next[do_fill?mshr_port[op_mshr] : op_port] = 3'(LineResponseGap);
     end
-    // a fill answer is seen a cycle after it is made, a pipe answer two cycles after
-    if (fill_now) begin
-      line_gap_next[beat_port] = 3'(LineResponseGap - 1);
+    // a bypass answer leaves in the next cycle and a job's five cycles after its start, so
+    // the job's claim covers the wait
+    if (buffer_bypass) begin
+      line_gap_next[buffer_bypass_port] = 3'(LineResponseGap);
     end
-    if (late_inject) begin
-      line_gap_next[late_port] = 3'(LineResponseGap);
+    if (buffer_start) begin
+      line_gap_next[buffer_start_port] = 3'(LineResponseGap + 3);
     end
   end
 
@@ -917,11 +939,6 @@ module dgf_l2
       hold_kind_q  <= respond_kind;
       hold_id_q    <= do_fill ? mshr_req_id[op_mshr] : op_id;
       hold_error_q <= respond_error;
-    end else if (late_inject) begin
-      hold_port_q  <= late_port;
-      hold_kind_q  <= MEM_READ_LINE;
-      hold_id_q    <= mshr_req_id[late_pick];
-      hold_error_q <= 1'b0;
     end
     resp_port_q  <= hold_port_q;
     resp_kind_q  <= hold_kind_q;
@@ -934,13 +951,12 @@ module dgf_l2
   logic [L2Ports-1:0][L2_REQ_ID_W-1:0] out_id;
   logic [L2Ports-1:0] out_error;
   logic [L2Ports-1:0][LINE_BYTES*8-1:0] out_data;
-  logic [LINE_BYTES*8-1:0] fill_line;
 
   always_comb begin
     out_valid = '0;
     out_kind = '{default: MEM_READ_IO};
     out_id = '{default: uc_read_id};
-    out_error = '{default: beat_error};
+    out_error = '{default: uc_beat_error};
     if (uc_response_go) begin
       out_valid[uc_read_port] = 1'b1;
     end
@@ -950,19 +966,16 @@ module dgf_l2
       out_id[resp_port_q] = resp_id_q;
       out_error[resp_port_q] = resp_error_q;
     end
-    if (fill_resp_valid_q) begin
-      out_valid[fill_resp_port_q] = 1'b1;
-      out_kind[fill_resp_port_q] = MEM_READ_LINE;
-      out_id[fill_resp_port_q] = fill_resp_id_q;
-      out_error[fill_resp_port_q] = 1'b0;
+    if (buffer_answer_valid) begin
+      out_valid[buffer_answer_port] = 1'b1;
+      out_kind[buffer_answer_port] = MEM_READ_LINE;
+      out_id[buffer_answer_port] = buffer_answer_id;
+      out_error[buffer_answer_port] = 1'b0;
     end
-    // the last beat of a fill answer was written as the other banks were read, so it comes
-    // from its register. the i-cache makes no uncached reads, so only the d-cache's data can
-    // come from a beat
-    fill_line = {fill_beat_q, bank_rdata[BEATS_PER_LINE-2:0]};
-    out_data[0] = (fill_resp_valid_q && !fill_resp_port_q) ? fill_line : bank_rdata;
-    out_data[1] = (fill_resp_valid_q && fill_resp_port_q) ? fill_line :
-        (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{beat_data}};
+    // the i-cache makes no uncached reads, so only the d-cache's data can come from a beat
+    out_data[0] = (buffer_answer_valid && !buffer_answer_port) ? buffer_answer_data : bank_rdata;
+    out_data[1] = (buffer_answer_valid && buffer_answer_port) ? buffer_answer_data :
+        (resp_valid_q && resp_port_q) ? bank_rdata : {BEATS_PER_LINE{uc_beat_data}};
   end
 
   assign icache.resp_valid = out_valid[0];

@@ -8,7 +8,6 @@ package dgf_l2_pkg;
   localparam int WritebackSlots = 6;
   localparam int WritebackSlotWidth = 3;
   localparam int BeatWidth = 2;
-  localparam int ReadBufferDepth = 2;
 
   // miss registers that a far prefetch leaves free for demand
   localparam int L2PrefetchReserve = 4;
@@ -27,11 +26,13 @@ package dgf_l2_pkg;
   typedef logic [L2MshrWidth-1:0] l2_mshr_id_t;
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
-  typedef enum logic [1:0] {
+  // FILLED holds a failed fill for the pipe, BUFFERED a good one in the fill buffer
+  typedef enum logic [2:0] {
     L2_MSHR_FREE,
     L2_MSHR_SEND,
     L2_MSHR_WAIT,
-    L2_MSHR_FILLED
+    L2_MSHR_FILLED,
+    L2_MSHR_BUFFERED
   } l2_mshr_state_e;
 
   typedef enum logic [1:0] {

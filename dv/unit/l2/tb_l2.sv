@@ -64,6 +64,23 @@ module tb_l2 #(
   int unsigned reads_peak[2];
   int both_answered = 0;
 
+  // fill-buffer cases seen in the design, counted so a run that never reaches one fails; the
+  // data of each is checked against the expected memory like any other answer
+  int replaced_fills = 0;
+  int failed_forwarded_fills = 0;
+  int busy_answers = 0;
+  int queued_answers = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.buffer_cancel) replaced_fills++;
+    if (rst_n && dut.fill_buffer.line_failed && dut.fill_buffer.assembling &&
+        (dut.fill_buffer.beat_mshr == dut.fill_buffer.assembly_mshr)) begin
+      failed_forwarded_fills++;
+    end
+    if (rst_n && (dut.buffer_start || dut.buffer_bypass) && !dut.mshr_free_any) busy_answers++;
+    if (rst_n && dut.buffer_start) queued_answers++;
+  end
+
   task automatic fail(string text);
     errors++;
     $error("tb_l2: cycle %0d: %s", cycle, text);
@@ -146,6 +163,10 @@ module tb_l2 #(
   bit force_error;
   line_t force_error_line;
   int write_response_delay;
+  longint unsigned held_until = 0;
+  bit held_late[line_t];
+  bit icache_background;
+  bit icache_stop;
   int write_error_permille = 20;
   int backpressure_permille = 200;
   bit uncached_write_open;
@@ -253,7 +274,9 @@ module tb_l2 #(
       read.beats = int'(axi.arlen) + 1;
       read.sent = 0;
       read.error_beat = -1;
-      read.due = bandwidth_mode ? cycle + memory_latency : cycle + 4 + ($urandom % 30);
+      read.due = bandwidth_mode ? cycle + memory_latency :
+          (held_until > cycle + 4) ? held_until : cycle + 4 + ($urandom % 30);
+      if (held_late.exists(axi.araddr[PADDR_W-1:6])) read.due = held_until + 100;
       if (axi.arid == AXI_UNCACHED_ID) begin
         if (axi.arlen != 0) fail("uncached read with more than one beat");
         if (debug) $display("%0d: ar uncached %h", cycle, axi.araddr);
@@ -405,7 +428,7 @@ module tb_l2 #(
         icache_out[icache.resp_id[0]].busy = 1'b0;
       end
     end
-    if (!icache.req_valid && !in_reset) begin
+    if (!icache.req_valid && !in_reset && !icache_stop) begin
       for (int i = 0; i < 2; i++) begin
         if (!icache_out[i].busy && !icache.req_valid && chance(300)) begin
           icache.req_valid = 1'b1;
@@ -885,6 +908,87 @@ module tb_l2 #(
     end
     directed_cases++;
 
+    // a write-back meets its line's fill still in the fill buffer, and a later read returns
+    // the written data. i-cache traffic keeps the banks busy, so some beats miss their bank
+    // and the line waits in the buffer; the case repeats until the design shows the meeting
+    icache_background = 1'b1;
+    begin
+      int replaced_before = replaced_fills;
+      for (int attempt = 0; attempt < 300 && replaced_fills == replaced_before; attempt++) begin
+        line = dcache_line(400 + attempt);
+        d_read(line, error);
+        for (int w = 0; w < 16; w++) data[w*32+:32] = $urandom;
+        d_write(line, data);
+        d_read(line, error);
+      end
+      if (replaced_fills == replaced_before) fail("no directed write-back met a buffered fill");
+    end
+    icache_stop = 1'b1;
+    while (icache.req_valid || icache_out[0].busy || icache_out[1].busy) step();
+    icache_background = 1'b0;
+    icache_stop = 1'b0;
+    directed_cases++;
+
+    // every miss register busy: four far prefetches, two i-cache and ten d-cache misses, all
+    // held by a slow memory, and each demand line answered with its own data
+    held_until = cycle + 150;
+    begin
+      line_t i_lines[2];
+      line_t d_lines[10];
+      bit i_seen[2];
+      bit d_seen[10];
+      int answered = 0;
+      // the prefetches return last, so every miss register is still busy at the first answer
+      for (int k = 0; k < 4; k++) begin
+        held_late[dcache_line(200+k)] = 1'b1;
+        d_request(MEM_PREFETCH, {dcache_line(200 + k), 6'd0}, 4'd13, '0, '0, SIZE_D);
+      end
+      for (int k = 0; k < 2; k++) begin
+        i_lines[k] = icache_line(300 + k);
+        i_seen[k] = 1'b0;
+        icache.req_valid = 1'b1;
+        icache.req_kind = MEM_READ_LINE;
+        icache.req_id = 4'(k);
+        icache.req_addr = {i_lines[k], 6'd0};
+        icache.req_size = SIZE_D;
+        while (!icache.req_ready) step();
+        step();
+        icache.req_valid = 1'b0;
+      end
+      for (int k = 0; k < 10; k++) begin
+        d_lines[k] = dcache_line(220 + k);
+        d_seen[k] = 1'b0;
+        dcache.req_valid = 1'b1;
+        dcache.req_kind = MEM_READ_LINE;
+        dcache.req_id = 4'(k);
+        dcache.req_addr = {d_lines[k], 6'd0};
+        dcache.req_size = SIZE_D;
+        while (!dcache.req_ready) step();
+        step();
+        dcache.req_valid = 1'b0;
+      end
+      for (int i = 0; i < 3000 && answered < 12; i++) begin
+        if (icache.resp_valid) begin
+          answered++;
+          i_seen[icache.resp_id[0]] = 1'b1;
+          if (icache.resp_error || icache.resp_data !== expected_line(i_lines[icache.resp_id[0]]))
+            fail("busy miss registers, icache");
+        end
+        if (dcache.resp_valid && dcache.resp_kind == MEM_READ_LINE) begin
+          answered++;
+          d_seen[dcache.resp_id] = 1'b1;
+          if (dcache.resp_error || dcache.resp_data !== expected_line(d_lines[dcache.resp_id]))
+            fail("busy miss registers, dcache");
+        end
+        step();
+      end
+      if (answered != 12) fail("busy miss registers: not every miss was answered");
+    end
+    while (line_read_open.size() != 0) step();
+    held_until = 0;
+    held_late.delete();
+    directed_cases++;
+
     read_error_permille  = 20;
     write_error_permille = 20;
     $display("tb_l2: %0d directed cases done", directed_cases);
@@ -948,6 +1052,8 @@ module tb_l2 #(
       end else if (!directed) begin
         icache_port();
         dcache_port();
+      end else if (icache_background) begin
+        icache_port();
       end
       if (cycle == Cycles / 2 && !directed && !bandwidth_mode) begin
         $display("tb_l2: reset in mid-traffic at cycle %0d", cycle);
@@ -968,6 +1074,15 @@ module tb_l2 #(
       $display("tb_l2: %0d responses, %0d error responses, %0d bus errors", responses,
                error_responses, buserr_seen);
       $display("tb_l2: %0d cycles answered both requesters", both_answered);
+      $display(
+          "tb_l2: fill buffer: %0d write-backs replaced a buffered fill, %0d forwarded fills failed, %0d answers with every miss register busy, %0d answers from the store",
+          replaced_fills, failed_forwarded_fills, busy_answers, queued_answers);
+      if (!bandwidth_mode) begin
+        if (replaced_fills == 0) fail("no write-back met a line still in the fill buffer");
+        if (failed_forwarded_fills == 0) fail("no error beat met a forwarded fill");
+        if (busy_answers == 0) fail("no fill was answered while every miss register was busy");
+        if (queued_answers == 0) fail("no fill was answered from the fill buffer's store");
+      end
       if (!bandwidth_mode && both_answered == 0) begin
         fail("no cycle answered both requesters, so an uncached read never met an i-cache fill");
       end

@@ -16,3 +16,7 @@ $(eval $(call sim_test,l2_macros,$(L2_MACRO_TB),tb_l2,4,\
 # mixed with write-backs; each phase must reach its bound in bytes a cycle on AXI
 $(eval $(call sim_test,l2_bandwidth,$(L2_TB),tb_l2,5,+bandwidth +mem_latency=40 +read_bound=13.5 \
   +mixed_bound=14.0))
+
+# the same runs against the specified 15.5 bytes a cycle
+$(eval $(call sim_test,l2_bandwidth_target,$(L2_TB),tb_l2,5,+bandwidth +mem_latency=40 \
+  +read_bound=15.5 +mixed_bound=15.5))
