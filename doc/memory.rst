@@ -874,11 +874,13 @@ Every arriving beat is also passed through a one-beat write stage to its
 bank in the next cycle, unless the pipe uses the banks in that cycle.
 
 One demand fill at a time is assembled from the R channel as its beats
-arrive, and is answered in the cycle after its last beat when its
-requester had no line answer in the four cycles before, no pipe answer
-to that requester is due in that cycle, and no answer job of the same
-requester is running. Any other demand fill joins a queue of lines owed
-an answer, oldest first. An answer job reads the line's four beats from
+arrive. The decision to answer it is taken from registers in the cycle
+after its last beat, and the line leaves in the cycle after that. It is
+answered when its requester had no line answer in the four cycles
+before, no pipe answer to that requester is due in that cycle, and no
+answer job of the same requester is running. Any other demand fill, and
+an assembled one that could not be answered, joins a queue of lines owed
+an answer, oldest first, in the cycle after its last beat. An answer job reads the line's four beats from
 the store in four consecutive cycles, and the line leaves for the
 requester in the cycle after the last read. A job starts when the
 requester's last line answer is at least four cycles older than the
@@ -940,13 +942,13 @@ test ``l2_bandwidth_target`` checks the specified figure.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 14.56
+     - 14.48
      - 0
      - 14
      - 13.5 of reads
    * - Reads and write-backs
-     - 8.59
-     - 6.80
+     - 8.45
+     - 6.72
      - 11
      - 14.0 of reads and writes
 
@@ -956,7 +958,8 @@ prefetches only while all ten D-cache MSHRs are busy, are too few lines
 in flight to cover 40 cycles of latency plus the fill and answer time at
 16 bytes a cycle. A demand fill whose beats interleave with another
 assembled fill, or whose requester had an answer in the four cycles
-before, waits for an answer job, which adds five cycles.
+before, waits for an answer job, which adds five cycles to the two of an
+assembled fill.
 
 Protocol models
 ---------------
@@ -1340,7 +1343,7 @@ model's comparison passes and the stated AXI order holds.
      - Store to line A. Load eight more lines of A's D-cache set, so A is
        evicted dirty, then load A at once. The load returns the stored
        value. Without the rule the fill request overtakes the write-back
-       and the L2 receives a write-back of a line it is filling.
+       and the load returns the old data.
    * - ``dv/tests/cases/directed/mem_axi_wb_refill.S``
      - ``WAIT_AXI_WB``
      - Store to line A, then touch sixteen lines at a 64 KiB stride so A

@@ -86,30 +86,35 @@ module dgf_l2_fill
       .write_data(beat_data)
   );
 
-  // the line that arrives with its beats in order, which the assembler answers at once
+  // the line that arrives with its beats in order, which the assembler answers two cycles
+  // after its last beat. the answer is decided from registers in the cycle between, which
+  // keeps the r channel's id off the decision
   logic assembling;
   l2_mshr_id_t assembly_mshr;
   beat_t [BEATS_PER_LINE-2:0] arrived;
   beat_t last_beat_q;
+  logic candidate_q;
+  l2_mshr_id_t candidate_mshr_q;
   logic bypass_valid_q;
   logic bypass_port_q;
   logic [L2_REQ_ID_W-1:0] bypass_id_q;
-  logic assembly_last;
-  logic line_answer;
+  logic adopt;
 
-  assign assembly_last = line_done && assembling && (beat_mshr == assembly_mshr);
-  assign bypass_port = mshr_port[beat_mshr];
-  assign bypass_start = assembly_last && bypass_allowed[bypass_port] && !job_last &&
+  assign bypass_port = mshr_port[candidate_mshr_q];
+  assign bypass_start = candidate_q && bypass_allowed[bypass_port] && !job_last &&
       !(job_active && (job_port == bypass_port));
-  assign line_answer = beat_answer && !bypass_start;
+  // the assembled beats stay until the answer has read them
+  assign adopt = beat_valid && (beat_number == '0) && beat_answer && !assembling && !candidate_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       assembling <= 1'b0;
+      candidate_q <= 1'b0;
       bypass_valid_q <= 1'b0;
     end else begin
+      candidate_q <= line_done && assembling && (beat_mshr == assembly_mshr);
       bypass_valid_q <= bypass_start;
-      if (beat_valid && (beat_number == '0) && beat_answer && !assembling) begin
+      if (adopt) begin
         assembling <= 1'b1;
       end else if (beat_valid && assembling && (beat_mshr == assembly_mshr) &&
                    (beat_number == BeatWidth'(BEATS_PER_LINE - 1))) begin
@@ -119,21 +124,27 @@ module dgf_l2_fill
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid && (beat_number == '0) && beat_answer && !assembling) begin
+    if (adopt) begin
       assembly_mshr <= beat_mshr;
     end
     if (beat_valid && (beat_number != BeatWidth'(BEATS_PER_LINE - 1)) &&
-        ((beat_number == '0) ? !assembling : (assembling && (beat_mshr == assembly_mshr)))) begin
+        ((beat_number == '0) ? adopt : (assembling && (beat_mshr == assembly_mshr)))) begin
       arrived[beat_number] <= beat_data;
     end
+    if (line_done && assembling && (beat_mshr == assembly_mshr)) begin
+      last_beat_q <= beat_data;
+      candidate_mshr_q <= beat_mshr;
+    end
     if (bypass_start) begin
-      last_beat_q   <= beat_data;
       bypass_port_q <= bypass_port;
-      bypass_id_q   <= mshr_req_id[beat_mshr];
+      bypass_id_q   <= mshr_req_id[candidate_mshr_q];
     end
   end
 
-  // lines owed an answer, oldest first
+  // lines owed an answer, oldest first. a line joins a cycle after its last beat, unless the
+  // assembler answers it
+  logic push_q;
+  l2_mshr_id_t push_mshr_q;
   logic queue_valid;
   l2_mshr_id_t queue_mshr;
   logic queue_pop;
@@ -150,9 +161,9 @@ module dgf_l2_fill
   ) line_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(line_done && line_answer),
+      .push_valid(push_q && !bypass_start),
       .push_ready(queue_push_ready),
-      .push_data (beat_mshr),
+      .push_data (push_mshr_q),
       .pop_valid (queue_valid),
       .pop_ready (queue_pop),
       .pop_data  (queue_mshr),
@@ -160,6 +171,18 @@ module dgf_l2_fill
       .full      (queue_full),
       .empty     (queue_empty)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= line_done && beat_answer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_done) push_mshr_q <= beat_mshr;
+  end
 
   // a job reads the four beats in consecutive cycles and answers after the last
 
@@ -336,12 +359,15 @@ module dgf_l2_fill
       if (read_valid_q && read_last_q) begin
         owed[read_mshr_q] <= 1'b0;
       end
+      if (bypass_start) begin
+        owed[candidate_mshr_q] <= 1'b0;
+      end
       if (cancel_valid) begin
         unwritten[cancel_mshr] <= '0;
       end
       if (line_done) begin
         held[beat_mshr] <= 1'b1;
-        owed[beat_mshr] <= line_answer;
+        owed[beat_mshr] <= beat_answer;
       end
       if (line_failed) begin
         unwritten[beat_mshr] <= '0;

@@ -81,6 +81,29 @@ module tb_l2 #(
     if (rst_n && dut.buffer_start) queued_answers++;
   end
 
+  // answers of the case with every miss register busy, counted as they come
+  bit busy_case;
+  int busy_answered;
+  line_t busy_icache_lines[2];
+  line_t busy_dcache_lines[10];
+
+  always @(posedge clk) begin
+    if (busy_case && icache.resp_valid) begin
+      busy_answered++;
+      if (icache.resp_error || icache.resp_data !== expected_line(
+              busy_icache_lines[icache.resp_id[0]]
+          ))
+        fail("busy miss registers, icache");
+    end
+    if (busy_case && dcache.resp_valid && dcache.resp_kind == MEM_READ_LINE) begin
+      busy_answered++;
+      if (dcache.resp_error || dcache.resp_data !== expected_line(
+              busy_dcache_lines[dcache.resp_id]
+          ))
+        fail("busy miss registers, dcache");
+    end
+  end
+
   task automatic fail(string text);
     errors++;
     $error("tb_l2: cycle %0d: %s", cycle, text);
@@ -930,60 +953,44 @@ module tb_l2 #(
     directed_cases++;
 
     // every miss register busy: four far prefetches, two i-cache and ten d-cache misses, all
-    // held by a slow memory, and each demand line answered with its own data
+    // held by a slow memory, and each demand line answered with its own data. the lines lie
+    // where no other traffic goes, so every request misses
     held_until = cycle + 150;
-    begin
-      line_t i_lines[2];
-      line_t d_lines[10];
-      bit i_seen[2];
-      bit d_seen[10];
-      int answered = 0;
-      // the prefetches return last, so every miss register is still busy at the first answer
-      for (int k = 0; k < 4; k++) begin
-        held_late[dcache_line(200+k)] = 1'b1;
-        d_request(MEM_PREFETCH, {dcache_line(200 + k), 6'd0}, 4'd13, '0, '0, SIZE_D);
-      end
-      for (int k = 0; k < 2; k++) begin
-        i_lines[k] = icache_line(300 + k);
-        i_seen[k] = 1'b0;
-        icache.req_valid = 1'b1;
-        icache.req_kind = MEM_READ_LINE;
-        icache.req_id = 4'(k);
-        icache.req_addr = {i_lines[k], 6'd0};
-        icache.req_size = SIZE_D;
-        while (!icache.req_ready) step();
-        step();
-        icache.req_valid = 1'b0;
-      end
-      for (int k = 0; k < 10; k++) begin
-        d_lines[k] = dcache_line(220 + k);
-        d_seen[k] = 1'b0;
-        dcache.req_valid = 1'b1;
-        dcache.req_kind = MEM_READ_LINE;
-        dcache.req_id = 4'(k);
-        dcache.req_addr = {d_lines[k], 6'd0};
-        dcache.req_size = SIZE_D;
-        while (!dcache.req_ready) step();
-        step();
-        dcache.req_valid = 1'b0;
-      end
-      for (int i = 0; i < 3000 && answered < 12; i++) begin
-        if (icache.resp_valid) begin
-          answered++;
-          i_seen[icache.resp_id[0]] = 1'b1;
-          if (icache.resp_error || icache.resp_data !== expected_line(i_lines[icache.resp_id[0]]))
-            fail("busy miss registers, icache");
-        end
-        if (dcache.resp_valid && dcache.resp_kind == MEM_READ_LINE) begin
-          answered++;
-          d_seen[dcache.resp_id] = 1'b1;
-          if (dcache.resp_error || dcache.resp_data !== expected_line(d_lines[dcache.resp_id]))
-            fail("busy miss registers, dcache");
-        end
-        step();
-      end
-      if (answered != 12) fail("busy miss registers: not every miss was answered");
+    busy_answered = 0;
+    // the monitor samples a cycle late, so it starts after the last i-cache answer has passed
+    step();
+    busy_case = 1'b1;
+    // the prefetches return last, so every miss register is still busy at the first answer
+    for (int k = 0; k < 4; k++) begin
+      line = dcache_line(200 + k) + line_t'(2 * SETS);
+      held_late[line] = 1'b1;
+      d_request(MEM_PREFETCH, {line, 6'd0}, 4'd13, '0, '0, SIZE_D);
     end
+    for (int k = 0; k < 2; k++) begin
+      busy_icache_lines[k] = dcache_line(230 + k) + line_t'(2 * SETS);
+      icache.req_valid = 1'b1;
+      icache.req_kind = MEM_READ_LINE;
+      icache.req_id = 4'(k);
+      icache.req_addr = {busy_icache_lines[k], 6'd0};
+      icache.req_size = SIZE_D;
+      while (!icache.req_ready) step();
+      step();
+      icache.req_valid = 1'b0;
+    end
+    for (int k = 0; k < 10; k++) begin
+      busy_dcache_lines[k] = dcache_line(220 + k) + line_t'(2 * SETS);
+      dcache.req_valid = 1'b1;
+      dcache.req_kind = MEM_READ_LINE;
+      dcache.req_id = 4'(k);
+      dcache.req_addr = {busy_dcache_lines[k], 6'd0};
+      dcache.req_size = SIZE_D;
+      while (!dcache.req_ready) step();
+      step();
+      dcache.req_valid = 1'b0;
+    end
+    for (int i = 0; i < 3000 && busy_answered < 12; i++) step();
+    busy_case = 1'b0;
+    if (busy_answered != 12) fail("busy miss registers: not every miss was answered");
     while (line_read_open.size() != 0) step();
     held_until = 0;
     held_late.delete();
