@@ -109,6 +109,7 @@ rtl/mmu/dgf_tlb.sv
 rtl/l2/dgf_l2.sv
 rtl/l2/dgf_l2_writer.sv
 rtl/l2/dgf_l2_fill.sv
+rtl/l2/dgf_l2_reader.sv
 rtl/rob/dgf_rob.sv
 rtl/rob/dgf_rob_array.sv
 rtl/rob/dgf_rob_commit.sv

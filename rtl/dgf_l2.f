@@ -13,4 +13,5 @@ rtl/common/dgf_ram_1r1w.sv
 rtl/common/dgf_clock_gate.sv
 rtl/l2/dgf_l2_writer.sv
 rtl/l2/dgf_l2_fill.sv
+rtl/l2/dgf_l2_reader.sv
 rtl/l2/dgf_l2.sv

@@ -133,11 +133,8 @@ module dgf_l2
   logic uc_write_outstanding;
 
   logic uc_read_busy;
-  logic uc_read_sent;
   logic uc_read_port;
   logic [L2_REQ_ID_W-1:0] uc_read_id;
-  paddr_t uc_read_addr;
-  mem_size_e uc_read_size;
 
   logic hold_valid_q;
   logic hold_port_q;
@@ -151,7 +148,6 @@ module dgf_l2
   logic [L2_REQ_ID_W-1:0] resp_id_q;
   logic resp_error_q;
   logic uc_response_go;
-  logic ar_valid_q;
   logic ar_take;
   logic ar_take_uncached;
   l2_mshr_id_t ar_mshr;
@@ -805,94 +801,50 @@ module dgf_l2
     end
   end
 
-  // read address channel
-  logic [L2_MSHRS-1:0] send_vector;
-  logic [AXI_ID_W-1:0] ar_id_q;
-  paddr_t ar_addr_q;
-  logic [7:0] ar_len_q;
-  logic [2:0] ar_size_q;
-  logic [3:0] ar_cache_q;
+  // read addresses and the uncached read
+  logic [L2_MSHRS-1:0] mshr_send;
 
   always_comb begin
-    ar_mshr = '0;
-    for (int m = L2_MSHRS - 1; m >= 0; m--) begin
-      send_vector[m] = (mshr_state[m] == L2_MSHR_SEND);
-      if (send_vector[m]) ar_mshr = l2_mshr_id_t'(m);
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      mshr_send[m] = (mshr_state[m] == L2_MSHR_SEND);
     end
   end
 
-  assign ar_take_uncached = uc_read_busy && !uc_read_sent;
-  assign ar_take = !walking && (!ar_valid_q || axi.arready) && (ar_take_uncached || (|send_vector));
+  dgf_l2_reader reader (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .walking         (walking),
+      .mshr_send       (mshr_send),
+      .mshr_line       (mshr_line),
+      .io_read         (io_read),
+      .io_port         (op_port),
+      .io_id           (op_id),
+      .io_addr         (op_addr),
+      .io_size         (op_size),
+      .uc_response_go  (uc_response_go),
+      .ar_take         (ar_take),
+      .ar_take_uncached(ar_take_uncached),
+      .ar_mshr         (ar_mshr),
+      .uc_read_busy    (uc_read_busy),
+      .uc_read_port    (uc_read_port),
+      .uc_read_id      (uc_read_id),
+      .arvalid         (axi.arvalid),
+      .arready         (axi.arready),
+      .arid            (axi.arid),
+      .araddr          (axi.araddr),
+      .arlen           (axi.arlen),
+      .arsize          (axi.arsize),
+      .arcache         (axi.arcache)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_take) begin
-      ar_valid_q <= 1'b1;
-    end else if (axi.arready) begin
-      ar_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_take) begin
-      if (ar_take_uncached) begin
-        ar_id_q <= AXI_UNCACHED_ID;
-        ar_addr_q <= uc_read_addr;
-        ar_len_q <= '0;
-        ar_size_q <= {1'b0, uc_read_size};
-        ar_cache_q <= AxiCacheDevice;
-      end else begin
-        ar_id_q <= AXI_ID_W'(ar_mshr);
-        ar_addr_q <= {mshr_line[ar_mshr], 6'd0};
-        ar_len_q <= AxiLineLength;
-        ar_size_q <= AxiLineSize;
-        ar_cache_q <= AxiCacheWriteBack;
-      end
-    end
-  end
-
-  assign axi.arvalid = ar_valid_q;
-  assign axi.arid = ar_id_q;
-  assign axi.araddr = ar_addr_q;
-  assign axi.arlen = ar_len_q;
-  assign axi.arsize = ar_size_q;
   assign axi.arburst = AXI_BURST_INCR;
-  assign axi.arlock = 1'b0;
-  assign axi.arcache = ar_cache_q;
-  assign axi.arprot = AxiProt;
+  assign axi.arlock  = 1'b0;
+  assign axi.arprot  = AxiProt;
 
-  // uncached reads and writes
+  // uncached writes
   logic [BeatWidth-1:0] uc_lane;
 
   assign uc_lane = op_addr[LINE_OFFSET_W-1:4];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      uc_read_busy <= 1'b0;
-      uc_read_sent <= 1'b0;
-    end else begin
-      if (io_read) begin
-        uc_read_busy <= 1'b1;
-        uc_read_sent <= 1'b0;
-      end
-      if (ar_take && ar_take_uncached) begin
-        uc_read_sent <= 1'b1;
-      end
-      if (uc_response_go) begin
-        uc_read_busy <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (io_read) begin
-      uc_read_port <= op_port;
-      uc_read_id   <= op_id;
-      uc_read_addr <= op_addr;
-      uc_read_size <= op_size;
-    end
-  end
 
   // responses: the pipe's own go out two cycles after the lookup, after the request's
   // ready, and an uncached read's in any cycle its requester has no other response
