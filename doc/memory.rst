@@ -952,14 +952,14 @@ test ``l2_bandwidth_target`` checks the specified figure.
      - 11
      - 14.0 of reads and writes
 
-Neither phase reaches the specified 15.5 bytes a cycle. With reads alone
-the requesters bound the rate: twelve demand misses at most, and far
-prefetches only while all ten D-cache MSHRs are busy, are too few lines
-in flight to cover 40 cycles of latency plus the fill and answer time at
-16 bytes a cycle. A demand fill whose beats interleave with another
-assembled fill, or whose requester had an answer in the four cycles
-before, waits for an answer job, which adds five cycles to the two of an
-assembled fill.
+Neither phase reaches the specified 15.5 bytes a cycle. The loss has been
+reasoned about, not measured. Twelve demand misses at most, and far
+prefetches only while all ten D-cache MSHRs are busy, are likely too few
+lines in flight to cover 40 cycles of latency plus the fill and answer
+time at 16 bytes a cycle. A demand fill whose beats interleave with
+another assembled fill, or whose requester had an answer in the four
+cycles before, waits for an answer job, which adds five cycles to the two
+of an assembled fill.
 
 Protocol models
 ---------------
