@@ -29,6 +29,8 @@ dv/checkers/dgf_tlb_bind.sv
 dv/checkers/dgf_tlb_formal_chk.sv
 dv/checkers/dgf_l2_chk.sv
 dv/checkers/dgf_l2_bind.sv
+dv/checkers/dgf_l2_fill_chk.sv
+dv/checkers/dgf_l2_fill_bind.sv
 dv/checkers/dgf_rob_chk.sv
 dv/checkers/dgf_rob_bind.sv
 dv/checkers/dgf_retire_probe.sv

@@ -89,7 +89,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
-| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.02 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.03 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.48 read bytes a cycle on AXI, and 15.17 with write-backs mixed in (8.45 read, 6.72 write) | close to 16 bytes a cycle at the AXI port, at least 15.5 from the L2 | `make measure`, `make test` (l2_bandwidth) |
+| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.48 read bytes a cycle on AXI, and 15.17 with write-backs mixed in (8.45 read, 6.72 write) | close to 16 bytes a cycle at the AXI port, at least 15.5 from the L2 | `make measure`, `make test` (l2_bandwidth) |
 | Core cells after synthesis, SRAM macros excluded | 495,649 (152 macros) | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -692.7 ps with ideal wires; the synthesis tool's layout estimate meets the clock with 77 ps to spare | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
@@ -147,7 +147,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
-- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.48 bytes a cycle on the AXI read channel at 40 cycles of memory latency, and 15.17 with write-backs mixed in (l2_bandwidth), against the 15.5 its specification commits to (l2_bandwidth_target fails), which by reasoning, not yet by measurement, comes from too few lines in flight from the testbench's requesters and from the five cycles that a fill waits for an answer job when it cannot be answered as its beats arrive; the kernel figures in this row were measured before the L2 fill buffer and `make measure` has not been run since; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.48 bytes a cycle on the AXI read channel at 40 cycles of memory latency, and 15.17 with write-backs mixed in (l2_bandwidth), against the 15.5 its specification commits to (l2_bandwidth_target fails), which by reasoning, not yet by measurement, comes from too few lines in flight from the testbench's requesters and from the five cycles that a fill waits for an answer job when it cannot be answered as its beats arrive; stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - dgf_l2 is at 18,847 cells against its share of 15,000 (`make synth`): the fill buffer's answer registers (three beats for the assembled fill and three for answer jobs, and the assembled fill's last beat), its write stage and the uncached beat's register add about 4,100 cells. rtl/l2/dgf_l2.sv is still past 600 lines of logic and rtl/dcache/dgf_dcache.sv has not been split.
