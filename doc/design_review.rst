@@ -136,6 +136,62 @@ Findings
        gates that block's array reads.
      - Array-enable check in the front-end test, synthesis timing of the
        fetch unit
+
+Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
+the AXI interconnect, a back-end redirect starts P0 and F1 together, the
+compare and branch fusion rule names the branch's source, and the
+dividers announce completion early so the shared write port can be
+reserved.
+
+Review of the closure changes
+-----------------------------
+
+The changes made in closure for the front end's throughput, branch
+priority, slot events, L2 fill forwarding and the checks of split accesses
+were reviewed in the same way before they were built. A loop-exit
+predictor was proposed too and dropped after its finding (DR-17). The L2
+message model was extended with the fill buffer before that RTL was
+written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A micro-BTB looked up in P0 puts P2's redirect, the first-taken
+       pick, the compare with the micro-BTB's guess, P0's multiplexer and
+       a 32-entry compare and select in one cycle, about 3.5 to 4 ns. A
+       loop of one block also allocates its block twice.
+     - high
+     - The micro-BTB is looked up in P1 from the block address register,
+       and its hit selects P0's address in that cycle. Redirects and P2's
+       override enter only the last level of P0's multiplexer. P2 trains
+       from its own compare with the current entries, so an allocation
+       never makes a second entry for one block address.
+     - ``make synth`` of the fetch unit and of the core; loops of one and
+       two blocks in ``tb_fetch``; ``dgf_fetch_chk`` (no two valid
+       entries match); ``ubtb_loop_rate.S``, ``ubtb_redirect_hit.S``,
+       ``ubtb_disagree.S``, ``ubtb_smc.S`` and
+       ``ubtb_wrong_path_fault.S``
+   * - DR-15
+     - A store's line is filled through the L2 fill buffer, which waits
+       for a free bank cycle. The D-cache dirties the line, evicts it and
+       writes it back, the write-back lands in the L2 banks, and the
+       buffered fill then overwrites it with the old data, so a later
+       read returns stale bytes.
+     - high
+     - The L2 MSHR keeps the line until its buffered fill is in the
+       banks, and requests for the line wait for it. A write-back of the
+       line writes the banks and drops the beats still owed to them.
+     - Message model (``make model``, and ``make model-variants`` with
+       ``KEEP_FILL_MSHR`` and ``WB_REPLACES_BUFFER`` removed); ``tb_l2``
+       (``l2``, which fails unless a write-back met a buffered fill);
+       ``dr15_fill_writeback.S`` and ``dr15_fill_error.S``
    * - DR-16
      - Under Sv48, ``sd`` to ``0x0000_7FFF_FFFF_FFFC``. The upper half's
        address formed in 48 bits reads as ``0xFFFF_8000_0000_0000``,
@@ -152,6 +208,32 @@ Findings
        ``lsu_split_canon_u_sv48.S``, loads and stores across each
        canonical boundary and from the top of the address space to page
        0; ``dv/model/dgf_split_test.c`` (``make splitcheck``)
+   * - DR-17
+     - A loop-exit predictor that counts only at commit predicts the exit
+       of a short loop while P2 runs trips ahead of commit. One that
+       counts speculatively has no repair on a redirect.
+     - medium
+     - Dropped. The requirements do not ask for a loop-exit predictor.
+     - none needed
+   * - DR-18
+     - The fetch buffer takes a packet whenever the pick of the same cycle
+       leaves room. That path runs from D1's pick through the I-cache's
+       hold into its SRAM address and the FTQ read pointer, about 2.5 ns.
+     - medium
+     - The buffer holds three packets and takes one when it had a free
+       place at the start of the cycle. It sits in dgf_decode.
+     - ``make synth`` of dgf_decode alone and of the core;
+       ``dv/tests/cases/directed/straight_mix.S`` under ``make measure``;
+       ``tb_decode``
+   * - DR-19
+     - With branches selected first on ALU-BR, a ``csrr`` at the ROB head,
+       or a plain ALU micro-op steered to ALU-BR, waits while a loop
+       supplies a ready branch every cycle.
+     - medium
+     - The micro-op at the ROB head, or one passed over four times, wins
+       over branches.
+     - ``alubr_priority.S``; ``dgf_issue_queue_chk`` (no entry passed
+       over more than four times)
    * - DR-21
      - A crossing ``sd`` with both TLB entries writable and D clear,
        where the upper page's PTE lost W in memory without
@@ -167,20 +249,6 @@ Findings
        whose lower or upper half faults and whose upper or lower PTE lost
        W without ``sfence.vma``, which must leave both D bits clear;
        ``dv/model/dgf_split_test.c`` (``make splitcheck``)
-   * - DR-14
-     - A micro-BTB looked up in P0 puts P2's redirect, the first-taken
-       pick, the compare with the micro-BTB's guess, P0's multiplexer and
-       a 32-entry compare and select in one cycle, about 3.5 to 4 ns. A
-       loop of one block also allocates its block twice.
-     - high
-     - The micro-BTB is looked up in P1 from the block address register,
-       and its hit selects P0's address in that cycle. Redirects and P2's
-       override enter only the last level of P0's multiplexer. P2 trains
-       from its own compare with the current entries, so an allocation
-       never makes a second entry for one block address.
-     - ``make synth`` of the fetch unit and of the core; loops of one and
-       two blocks in ``tb_fetch``; ``dgf_fetch_chk`` (no two valid
-       entries match)
    * - DR-22
      - An alternating branch held in the micro-BTB is overridden and
        invalidated on every not-taken trip, so its counter never acts and
@@ -188,39 +256,9 @@ Findings
      - low
      - A direction override decrements the entry's counter, and only a
        wrong exit or target invalidates it.
-     - Events 28 and 29 on the alternating branch of ``tb_fetch``
-
-Lesser points were fixed in the architecture without a row: ``rst_n`` also resets
-the AXI interconnect, a back-end redirect starts P0 and F1 together, the
-compare and branch fusion rule names the branch's source, and the
-dividers announce completion early so the shared write port can be
-reserved.
-
-Review of the closure changes
------------------------------
-
-The changes made in closure for front-end throughput and branch priority
-were reviewed in the same way before they were built.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 7 33 8 28 24
-
-   * - ID
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - DR-18
-     - The fetch buffer takes a packet whenever the pick of the same cycle
-       leaves room. That path runs from D1's pick through the I-cache's
-       hold into its SRAM address and the FTQ read pointer, about 2.5 ns.
-     - medium
-     - The buffer holds three packets and takes one when it had a free
-       place at the start of the cycle. It sits in dgf_decode.
-     - ``make synth`` of dgf_decode alone and of the core;
-       ``dv/tests/cases/directed/straight_mix.S`` under ``make measure``;
-       ``tb_decode``
+     - Events 28 and 29 on the alternating branch of ``tb_fetch``;
+       ``ubtb_alternating.S`` and the false-taken case of
+       ``ubtb_disagree.S``
 
 Second review
 -------------

@@ -90,7 +90,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
-| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.02 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.03 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.37 read bytes a cycle on AXI, and 15.11 with write-backs mixed in (8.29 read, 6.82 write) | close to 16 bytes a cycle at the AXI port | `make measure`, `make test` (l2_bandwidth) |
+| Streaming reads at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04 at the core, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; the L2 alone 14.48 read bytes a cycle on AXI, and 15.17 with write-backs mixed in (8.45 read, 6.72 write) | close to 16 bytes a cycle at the AXI port, at least 15.5 from the L2 | `make measure`, `make test` (l2_bandwidth) |
 | Core cells after synthesis, SRAM macros excluded | 497,093 (152 macros) | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -295.8 ps with ideal wires; the synthesis tool's layout estimate meets the clock with 16 ps to spare | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
@@ -119,7 +119,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_lsu | 107,480 | 4 | 45,000 | -147.7 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
-| dgf_l2 | 14,728 | 68 | 15,000 | 148.2 |
+| dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
 The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires). This run was taken before dgf_fetch was split into its present modules and before training took the array read ahead of P0; those two changes were synthesized with the unit alone only.
@@ -149,9 +149,10 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free; its competing loads are always split and never fault, and its progress runs have no store-set predictor.
-- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.48 bytes a cycle on the AXI read channel at 40 cycles of memory latency, and 15.17 with write-backs mixed in (l2_bandwidth), against the 15.5 its specification commits to (l2_bandwidth_target fails), which by reasoning, not yet by measurement, comes from too few lines in flight from the testbench's requesters and from the five cycles that a fill waits for an answer job when it cannot be answered as its beats arrive; stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core meets the cell limit with 497,093 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 295.8 ps, although the synthesis tool's layout estimate meets it with 16 ps to spare. Rename's ready now ends in registers at dgf_fetch's edge, because branch records and block releases are written there a cycle after decode hands them over. The worst groups (timing table above) are in the ROB's event and completion registers, fp1's divider, the issue queues' sources and decode's fetch buffer. In the core, 15 end points of dgf_fetch still fail, by up to 43.8 ps, all on the BTB write data from the training register, although dgf_fetch alone meets the clock with 57.3 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- dgf_l2 is at 18,847 cells against its share of 15,000 (`make synth`): the fill buffer's answer registers (three beats for the assembled fill and three for answer jobs, and the assembled fill's last beat), its write stage and the uncached beat's register add about 4,100 cells. rtl/l2/dgf_l2.sv is still past 600 lines of logic and rtl/dcache/dgf_dcache.sv has not been split.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
