@@ -354,7 +354,8 @@ Counters
      - 323 to 328
      - 0
      - Event selector, fully writable. Values 1 to 27 select the events
-       below, and every other value counts nothing.
+       below, as do the slot events 30 to 47, and every other value
+       counts nothing.
    * - ``mhpmevent9`` to ``mhpmevent31``
      - 329 to 33F
      - 0
@@ -442,6 +443,68 @@ the reference model, which takes their values from the core.
      - Cycle in which dispatch stalls on a full ROB.
    * - 27
      - Cycle in which dispatch stalls on a full LQ or SQ.
+
+Dispatch slot events
+~~~~~~~~~~~~~~~~~~~~
+
+Events 30 to 46 count dispatch's four macro-op slots. In every cycle each
+slot is counted in exactly one of them, so over any window they add up to
+four times ``mcycle``. A slot event adds up to four to its counter in a
+cycle, and reaches the counter two cycles later than the other events.
+Event 47 also adds up to four in a cycle.
+
+A slot is filled when dispatch takes its macro-op, and also when a
+mispredict or flush kills the group in that cycle. A slot whose macro-op
+does not fit is blocked, and takes the class of the first resource that
+stopped the group, checked in this order: ROB, LQ, SQ, then the issue
+queues from ALU0 to FP1. A queue stops a group when it lacks free entries
+or when the group would write it more than twice. A store takes both
+writes of the ST queue, so at most one store is dispatched a cycle.
+
+An empty slot behind a group that dispatch split in the previous cycle
+takes the class that stopped that group. Every other empty slot takes the
+class that rename gives the gap in its group:
+
+* after a mispredict or flush, until the first group of the new path
+  reaches dispatch (31);
+* rename ran out of free registers (44) or checkpoints (45);
+* a second fused multiply-add in one rename group, whose third source has
+  no map port, counts as FP0 (40);
+* decode holds its group until the branch record queue has room (46);
+* otherwise decode had nothing to send (32).
+
+Squashed slots are not counted on their own. They are the filled slots
+less the committed macro-ops of event 47.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Event
+     - Counted once per
+   * - 30
+     - Filled slot.
+   * - 31
+     - Empty slot after a mispredict or flush.
+   * - 32
+     - Empty slot for which decode had nothing.
+   * - 33
+     - Slot blocked by a full ROB.
+   * - 34 to 41
+     - Slot blocked by the issue queue of ALU0, ALU1, ALU-BR, MUL-DIV,
+       LD, ST, FP0 and FP1, in that order.
+   * - 42
+     - Slot blocked by a full LQ.
+   * - 43
+     - Slot blocked by a full SQ.
+   * - 44
+     - Slot left empty by rename for want of free registers.
+   * - 45
+     - Slot left empty by rename for want of a checkpoint.
+   * - 46
+     - Slot left empty while decode waits for a branch record.
+   * - 47
+     - Committed macro-op (a fused pair counts once).
 
 Physical memory protection
 --------------------------

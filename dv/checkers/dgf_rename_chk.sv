@@ -47,6 +47,9 @@ module dgf_rename_chk
       (renamed_valid & (renamed_valid + 1'b1)) == '0)
   else $error("%m: renamed.valid %b is not a prefix", renamed_valid);
 
+  assert property (@(posedge clk) disable iff (!rst_n) ones(renamed_valid) == ones(out_valid))
+  else $error("%m: %0d valid slots for %0d held ops", ones(renamed_valid), ones(out_valid));
+
   assert property (@(posedge clk) disable iff (!rst_n) int'(renamed_taken) <= ones(renamed_valid))
   else $error("%m: dispatch took %0d of %0d", renamed_taken, ones(renamed_valid));
 

@@ -646,6 +646,7 @@ module dgf_decode
   end
 
   assign macro.valid = out_offered ? out_valid : '0;
+  assign macro.record_wait = !out_offered;
 
   // redirect and block release toward fetch
   // a block leaves the queue with the group that finished it, once rename takes that group, so

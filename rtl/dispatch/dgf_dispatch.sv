@@ -1,12 +1,10 @@
-// dispatch holds no state: it writes the queues, the rob and the lsq in the
-// cycle a macro-op leaves rename
+// dispatch writes the queues, the rob and the lsq in the cycle a macro-op
+// leaves rename; its only state counts slots
 module dgf_dispatch
   import dgf_pkg::*;
 (
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     dgf_renamed_if.sink       renamed,
     dgf_dispatch_if.dispatch  dispatch,
@@ -54,6 +52,26 @@ module dgf_dispatch
   level_t [Width-1:0] branch_levels;
   logic [SteerCases-1:0][Width-1:0] case_take;
 
+  // slot accounting
+  logic [Width-1:0] rob_fit;
+  logic [Width-1:0] lq_fit;
+  logic [Width-1:0] sq_fit;
+  logic [Pipes-1:0][Width-1:0] queue_fit;
+  logic [SteerCases-1:0][Width-1:0] case_low_fit;
+  logic [SteerCases-1:0][Width-1:0] case_high_fit;
+  logic [SteerCases-1:0][Width-1:0] case_alubr_fit;
+  slot_class_e [Width-1:0] stop_reason;
+  logic refill;
+  logic [Width-1:0] counted_valid;
+  logic [Width-1:0] counted_take;
+  logic counted_kill;
+  slot_class_e [Width-1:0] counted_reason;
+  slot_class_e counted_gap;
+  slot_class_e stop_class;
+  slot_class_e [Width-1:0] slot_class;
+  logic held;
+  slot_class_e held_class;
+
   // queue slots
   logic [Pipes-1:0][Writes-1:0] slot_valid;
   logic [Pipes-1:0][Writes-1:0][Width-1:0] slot_select;
@@ -86,22 +104,11 @@ module dgf_dispatch
   always_comb begin
     for (int slot = 0; slot < Width; slot++) begin
       killed[slot] = kill;
-      no_uop[slot] = renamed.op[slot].m.f.zero_idiom || renamed.op[slot].m.fault.valid ||
-          renamed.op[slot].m.f.fu == FU_NONE ||
-          (renamed.op[slot].m.f.fu == FU_SYSTEM && renamed.op[slot].m.f.op != 6'(SYS_SFENCE_VMA));
-      is_load[slot] = !no_uop[slot] && (renamed.op[slot].m.f.fu == FU_LOAD ||
-                                        (renamed.op[slot].m.f.fu == FU_AMO && renamed.op[slot].m.f.op == 6'(AMO_LR)));
-      is_store[slot] = !no_uop[slot] && (renamed.op[slot].m.f.fu == FU_STORE ||
-                                         (renamed.op[slot].m.f.fu == FU_AMO && renamed.op[slot].m.f.op != 6'(AMO_LR)));
-      case (renamed.op[slot].m.f.fu)
-        FU_BRANCH, FU_CSR, FU_SYSTEM: target[slot] = PIPE_ALUBR;
-        FU_MUL, FU_DIV, FU_I2F: target[slot] = PIPE_MULDIV;
-        FU_LOAD, FU_STORE, FU_AMO: target[slot] = is_load[slot] ? PIPE_LD : PIPE_ST;
-        FU_FMA: target[slot] = PIPE_FP0;
-        FU_FADD, FU_FMISC, FU_FCVT, FU_FDIV: target[slot] = PIPE_FP1;
-        default: target[slot] = PIPE_ALU0;
-      endcase
-      is_alu[slot] = !no_uop[slot] && target[slot] == PIPE_ALU0;
+      no_uop[slot] = renamed.steer[slot].no_uop;
+      is_load[slot] = renamed.steer[slot].load;
+      is_store[slot] = renamed.steer[slot].store;
+      target[slot] = renamed.steer[slot].pipe;
+      is_alu[slot] = renamed.steer[slot].alu;
     end
 
     // twins alternate from the emptier one; alu-br leads only when both twins are fuller
@@ -193,10 +200,17 @@ module dgf_dispatch
       sq_fits = entries_fit(prefix_level(stores, '0, slot), 7'(lsq_alloc.sq_free));
       fits = renamed.valid[slot] && !killed[slot] && uops <= 4'(DISPATCH_UOPS) && rob_fits &&
           lq_fits && sq_fits;
+      rob_fit[slot] = rob_fits;
+      lq_fit[slot] = lq_fits;
+      sq_fit[slot] = sq_fits;
+      queue_fit[PIPE_ALU0][slot] = 1'b1;
+      queue_fit[PIPE_ALU1][slot] = 1'b1;
+      queue_fit[PIPE_ALUBR][slot] = 1'b1;
       for (int pipe = int'(PIPE_MULDIV); pipe < Pipes; pipe++) begin
         logic [2:0] level;
         level = 3'(prefix_level(users[pipe], stores, slot));
-        if (!queue_fits(level, dispatch.free[pipe])) fits = 1'b0;
+        queue_fit[pipe][slot] = queue_fits(level, dispatch.free[pipe]);
+        if (!queue_fit[pipe][slot]) fits = 1'b0;
       end
       base_fits[slot] = fits;
       alu_levels[slot] = prefix_level(alus, '0, slot);
@@ -256,6 +270,9 @@ module dgf_dispatch
           fits = 1'b0;
         end
         case_take[steer_case][slot] = fits;
+        case_low_fit[steer_case][slot] = low_fits;
+        case_high_fit[steer_case][slot] = high_fits;
+        case_alubr_fit[steer_case][slot] = alubr_fits;
       end
     end
   end
@@ -267,6 +284,84 @@ module dgf_dispatch
     renamed.taken = '0;
     for (int slot = 0; slot < Width; slot++) begin
       renamed.taken = renamed.taken + 3'(take[slot]);
+    end
+  end
+
+  // Each slot is counted once a cycle. A killed group counts as filled. A slot that does not fit
+  // takes the class of the first resource that stopped the group, checked in the order below. An
+  // empty slot behind a group that dispatch split last cycle keeps that cycle's class; any other
+  // empty slot takes the class that rename gives its gap. The classes are formed a cycle after
+  // the slots, from registered take and fit results, to keep them off the queue write paths.
+  always_comb begin
+    logic [Pipes-1:0][Width-1:0] fit;
+    fit = queue_fit;
+    fit[PIPE_ALU0] = steer[0] ? case_high_fit[steer] : case_low_fit[steer];
+    fit[PIPE_ALU1] = steer[0] ? case_low_fit[steer] : case_high_fit[steer];
+    fit[PIPE_ALUBR] = case_alubr_fit[steer];
+    for (int slot = 0; slot < Width; slot++) begin
+      // the micro-op limit binds only behind a second store, which the st queue refuses first
+      stop_reason[slot] = SLOT_ST;
+      for (int pipe = Pipes - 1; pipe >= 0; pipe--) begin
+        if (!fit[pipe][slot]) stop_reason[slot] = slot_class_e'(5'(int'(SLOT_ALU0) + pipe));
+      end
+      if (!sq_fit[slot]) stop_reason[slot] = SLOT_SQ;
+      if (!lq_fit[slot]) stop_reason[slot] = SLOT_LQ;
+      if (!rob_fit[slot]) stop_reason[slot] = SLOT_ROB;
+    end
+  end
+
+  // a redirect opens a refill that the next group to reach dispatch ends
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill         <= 1'b0;
+      counted_valid  <= '0;
+      counted_take   <= '0;
+      counted_kill   <= 1'b0;
+      for (int slot = 0; slot < Width; slot++) counted_reason[slot] <= SLOT_ST;
+      counted_gap    <= SLOT_EMPTY;
+    end else begin
+      if (kill) refill <= 1'b1;
+      else if (renamed.valid[0]) refill <= 1'b0;
+      counted_valid  <= renamed.valid;
+      counted_take   <= take;
+      counted_kill   <= kill;
+      counted_reason <= stop_reason;
+      counted_gap    <= (refill && renamed.gap == SLOT_EMPTY) ? SLOT_EMPTY_REDIRECT : renamed.gap;
+    end
+  end
+
+  always_comb begin
+    stop_class = SLOT_ST;
+    for (int slot = Width - 1; slot >= 0; slot--) begin
+      if (counted_valid[slot] && !counted_take[slot]) stop_class = counted_reason[slot];
+    end
+    for (int slot = 0; slot < Width; slot++) begin
+      if (counted_valid[slot]) begin
+        slot_class[slot] = (counted_take[slot] || counted_kill) ? SLOT_FILLED : stop_class;
+      end else if (held) begin
+        slot_class[slot] = held_class;
+      end else begin
+        slot_class[slot] = counted_gap;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held         <= 1'b0;
+      held_class   <= SLOT_EMPTY;
+      events.slots <= '0;
+    end else begin
+      held       <= !counted_kill && ((counted_valid & ~counted_take) != '0);
+      held_class <= stop_class;
+      for (int class_index = 0; class_index < SLOT_CLASSES; class_index++) begin
+        logic [2:0] count;
+        count = '0;
+        for (int slot = 0; slot < Width; slot++) begin
+          count = count + 3'(slot_class[slot] == slot_class_e'(class_index));
+        end
+        events.slots[class_index] <= count;
+      end
     end
   end
 

@@ -1,5 +1,7 @@
 // performance events, one-cycle pulses counted by the hpm counters
 interface dgf_event_if;
+  import dgf_pkg::*;
+
   logic icache_miss;
   logic itlb_miss;
   logic dcache_miss;
@@ -37,6 +39,9 @@ interface dgf_event_if;
   logic rob_full;
   logic lsq_full;
 
+  // dispatch slots by class, each zero to four a cycle
+  logic [SLOT_CLASSES-1:0][2:0] slots;
+
   modport fetch(
       output fetch_stall,
       output indirect_hit,
@@ -63,7 +68,12 @@ interface dgf_event_if;
   );
   modport mmu(output l2tlb_miss, output walk, output walk_cache_hit);
   modport l2(output l2_miss);
-  modport dispatch(output dispatch_stall, output rob_full, output lsq_full);
+  modport dispatch(
+      output dispatch_stall,
+      output rob_full,
+      output lsq_full,
+      output slots
+  );
   modport rob(
       input icache_miss,
       input itlb_miss,
@@ -90,6 +100,7 @@ interface dgf_event_if;
       input prefetch_useful,
       input prefetch_late,
       input rob_full,
-      input lsq_full
+      input lsq_full,
+      input slots
   );
 endinterface

@@ -5,7 +5,19 @@ interface dgf_macro_if;
   logic      [DECODE_WIDTH-1:0] valid;
   logic                         ready;
   macro_op_t [DECODE_WIDTH-1:0] op;
+  // a group is held for a free branch record
+  logic                         record_wait;
 
-  modport source(output valid, output op, input ready);
-  modport sink(input valid, input op, output ready);
+  modport source(
+      output valid,
+      output op,
+      output record_wait,
+      input ready
+  );
+  modport sink(
+      input valid,
+      input op,
+      input record_wait,
+      output ready
+  );
 endinterface

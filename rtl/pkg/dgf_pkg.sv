@@ -594,4 +594,57 @@ package dgf_pkg;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
 
+  // dispatch slot classes; a queue's class is SLOT_ALU0 plus its pipe
+  typedef enum logic [4:0] {
+    SLOT_FILLED         = 5'd0,
+    SLOT_EMPTY_REDIRECT = 5'd1,
+    SLOT_EMPTY          = 5'd2,
+    SLOT_ROB            = 5'd3,
+    SLOT_ALU0           = 5'd4,
+    SLOT_ALU1           = 5'd5,
+    SLOT_ALUBR          = 5'd6,
+    SLOT_MULDIV         = 5'd7,
+    SLOT_LD             = 5'd8,
+    SLOT_ST             = 5'd9,
+    SLOT_FP0            = 5'd10,
+    SLOT_FP1            = 5'd11,
+    SLOT_LQ             = 5'd12,
+    SLOT_SQ             = 5'd13,
+    SLOT_REGISTERS      = 5'd14,
+    SLOT_CHECKPOINTS    = 5'd15,
+    SLOT_RECORDS        = 5'd16
+  } slot_class_e;
+
+  localparam int SLOT_CLASSES = 17;
+
+  // dispatch's classes of a macro-op, formed in rename's R2 so that dispatch reads them from a
+  // register; an alu micro-op names ALU0 until dispatch balances the twins
+  typedef struct packed {
+    logic  no_uop;
+    logic  load;
+    logic  store;
+    logic  alu;
+    pipe_e pipe;
+  } steer_t;
+
+  function automatic steer_t macro_steer(macro_op_t m);
+    steer_t steer;
+    steer.no_uop = m.f.zero_idiom || m.fault.valid || m.f.fu == FU_NONE ||
+        (m.f.fu == FU_SYSTEM && m.f.op != 6'(SYS_SFENCE_VMA));
+    steer.load = !steer.no_uop &&
+        (m.f.fu == FU_LOAD || (m.f.fu == FU_AMO && m.f.op == 6'(AMO_LR)));
+    steer.store = !steer.no_uop &&
+        (m.f.fu == FU_STORE || (m.f.fu == FU_AMO && m.f.op != 6'(AMO_LR)));
+    case (m.f.fu)
+      FU_BRANCH, FU_CSR, FU_SYSTEM: steer.pipe = PIPE_ALUBR;
+      FU_MUL, FU_DIV, FU_I2F: steer.pipe = PIPE_MULDIV;
+      FU_LOAD, FU_STORE, FU_AMO: steer.pipe = steer.load ? PIPE_LD : PIPE_ST;
+      FU_FMA: steer.pipe = PIPE_FP0;
+      FU_FADD, FU_FMISC, FU_FCVT, FU_FDIV: steer.pipe = PIPE_FP1;
+      default: steer.pipe = PIPE_ALU0;
+    endcase
+    steer.alu = !steer.no_uop && steer.pipe == PIPE_ALU0;
+    return steer;
+  endfunction
+
 endpackage

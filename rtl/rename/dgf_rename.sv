@@ -62,6 +62,7 @@ module dgf_rename
   brmask_t [Width-1:0] r2_brmask;
   logic [Width-1:0] out_valid;
   renamed_op_t [Width-1:0] out_op;
+  steer_t [Width-1:0] out_steer;
   brmask_t [Width-1:0] out_brmask;
   source_t r2_third;
   preg_t out_third;
@@ -128,6 +129,14 @@ module dgf_rename
   staged_t [Width-1:0] r1_staged;
   source_t r1_third;
 
+  // slot classes of the gaps in each stage's group
+  logic r1_stopped;
+  slot_class_e r1_stop;
+  slot_class_e r1_gap;
+  slot_class_e split_gap;
+  slot_class_e r2_gap;
+  slot_class_e out_gap;
+
   // R2
   logic r2_any;
   logic r2_fire;
@@ -140,10 +149,15 @@ module dgf_rename
   brtag_t r2_branch_tag;
 
   // output
+  logic [Width-1:0][2:0] r2_rank;
+  logic [2:0] r2_count;
+  steer_t [Width-1:0] r2_steer;
   logic [Width-1:0][2:0] out_rank;
   logic [Width-1:0] out_taken;
   logic out_drain;
   logic [2:0] out_count;
+  logic [Width-1:0] out_level;
+  logic [2:0] out_left;
   logic [Lookups-1:0] ready_lookup;
   preg_t [Lookups-1:0] lookup_preg;
   logic [Lookups-1:0] lookup_fp;
@@ -217,6 +231,8 @@ module dgf_rename
     third_taken = 1'b0;
     int_needed  = '0;
     fp_needed   = '0;
+    r1_stopped  = 1'b0;
+    r1_stop     = SLOT_EMPTY;
     for (int slot = 0; slot < Width; slot++) begin
       int_needed = int_needed + 3'(r1_valid[slot] && r1_alloc_int[slot]);
       fp_needed  = fp_needed + 3'(r1_valid[slot] && r1_alloc_fp[slot]);
@@ -224,6 +240,18 @@ module dgf_rename
         if ((IntCountWidth + 1)'(int_needed) > int_available ||
             (FpCountWidth + 1)'(fp_needed) > fp_available ||
             (r1_branch[slot] && !tag_free) || (r1_op[slot].rs3_valid && third_taken)) begin
+          if (open) begin
+            r1_stopped = 1'b1;
+            if ((IntCountWidth + 1)'(int_needed) > int_available ||
+                (FpCountWidth + 1)'(fp_needed) > fp_available) begin
+              r1_stop = SLOT_REGISTERS;
+            end else if (r1_branch[slot] && !tag_free) begin
+              r1_stop = SLOT_CHECKPOINTS;
+            end else begin
+              // the one third-source port matches fp0's one multiply-add a cycle
+              r1_stop = SLOT_FP0;
+            end
+          end
           open = 1'b0;
         end
       end
@@ -348,6 +376,38 @@ module dgf_rename
     end
   end
 
+  // gap classes: a redirect, then the resource that stopped R1, then the rest of a group that R1
+  // split, then decode
+  always_comb begin
+    if (kill || busy) begin
+      r1_gap = SLOT_EMPTY_REDIRECT;
+    end else if (r1_stopped) begin
+      r1_gap = r1_stop;
+    end else if (r1_done != '0) begin
+      r1_gap = split_gap;
+    end else if (macro.record_wait) begin
+      r1_gap = SLOT_RECORDS;
+    end else begin
+      r1_gap = SLOT_EMPTY;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      split_gap <= SLOT_EMPTY;
+      r2_gap    <= SLOT_EMPTY;
+      out_gap   <= SLOT_EMPTY;
+    end else begin
+      if (r1_go && !r1_fits) split_gap <= r1_gap;
+      if (kill) r2_gap <= SLOT_EMPTY_REDIRECT;
+      else if (r1_go || r2_fire || !r2_any) r2_gap <= r1_gap;
+      if (kill) out_gap <= SLOT_EMPTY_REDIRECT;
+      else if (out_drain) out_gap <= r2_gap;
+    end
+  end
+
+  assign renamed.gap = out_gap;
+
   always_ff @(posedge clk) begin
     if (!rst_n || kill || macro.ready) begin
       r1_done <= '0;
@@ -445,27 +505,46 @@ module dgf_rename
     save_tag_q <= r2_branch_tag;
   end
 
-  // output stage, taken by dispatch in order
+  // output stage, taken by dispatch in order. Each op's rank among the valid ones and the
+  // count are registered, so dispatch's valid bits and operand selects start at flops.
   always_comb begin
     logic [2:0] rank;
     rank = '0;
     for (int position = 0; position < Width; position++) begin
-      out_rank[position] = rank;
-      out_taken[position] = out_valid[position] && (rank < renamed.taken);
-      rank = rank + 3'(out_valid[position]);
+      r2_rank[position] = rank;
+      r2_steer[position] = macro_steer(r2[position].m);
+      rank = rank + 3'(r2_valid[position]);
     end
-    out_count = rank;
+    r2_count = rank;
+  end
+
+  always_comb begin
+    for (int position = 0; position < Width; position++) begin
+      out_taken[position] = out_valid[position] && (out_rank[position] < renamed.taken);
+    end
   end
 
   assign out_drain = (renamed.taken >= out_count);
+  assign out_left  = out_count - renamed.taken;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
       out_valid <= '0;
+      out_count <= '0;
+      out_level <= '0;
+      out_rank  <= '0;
     end else if (r2_fire) begin
       out_valid <= r2_valid;
+      out_count <= r2_count;
+      for (int slot = 0; slot < Width; slot++) out_level[slot] <= r2_count > 3'(slot);
+      out_rank <= r2_rank;
     end else begin
       out_valid <= out_valid & ~out_taken;
+      out_count <= out_left;
+      for (int slot = 0; slot < Width; slot++) out_level[slot] <= out_left > 3'(slot);
+      for (int position = 0; position < Width; position++) begin
+        out_rank[position] <= out_rank[position] - renamed.taken;
+      end
     end
   end
 
@@ -478,6 +557,7 @@ module dgf_rename
 
   always_ff @(posedge out_clk) begin
     out_op    <= r2_renamed;
+    out_steer <= r2_steer;
     out_third <= r2_third_psrc;
   end
 
@@ -502,13 +582,14 @@ module dgf_rename
   end
 
   always_comb begin
-    renamed.valid = '0;
     renamed.op    = '0;
+    renamed.steer = '0;
     for (int slot = 0; slot < Width; slot++) begin
+      renamed.valid[slot] = out_level[slot];
       for (int position = slot; position < Width; position++) begin
         if (out_valid[position] && out_rank[position] == 3'(slot)) begin
-          renamed.valid[slot] = 1'b1;
           renamed.op[slot] = out_op[position];
+          renamed.steer[slot] = out_steer[position];
           renamed.op[slot].brmask = out_brmask[position];
           renamed.op[slot].psrc1_ready = ready_lookup[2*position+0];
           renamed.op[slot].psrc2_ready = ready_lookup[2*position+1];

@@ -356,6 +356,7 @@ module dgf_rob
       .hpm_event    (hpm_event),
       .retired      (retired),
       .mispredict   (branch.valid && branch.mispredict),
+      .committed    (commit.valid),
       .events       (events),
       .write_valid  (csr_write_valid),
       .write_addr   (csr_write_addr),

@@ -12,6 +12,7 @@ module dgf_rob_counters
     input logic [3:0] retired,
 
     input logic mispredict,
+    input logic [COMMIT_WIDTH-1:0] committed,
     dgf_event_if.rob events,
 
     input logic         write_valid,
@@ -28,6 +29,21 @@ module dgf_rob_counters
   localparam int EventSelectWidth = $clog2(NumEvents);
 
   logic [NumEvents-1:0] event_pulse;
+
+  // events from 30 up add up to four a cycle: dispatch slots by class, then committed macro-ops
+  localparam int SlotEventFirst = 30;
+  localparam int CountEvents = SLOT_CLASSES + 1;
+
+  logic [CountEvents-1:0][2:0] event_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_count <= '0;
+    end else begin
+      event_count[SLOT_CLASSES-1:0] <= events.slots;
+      event_count[SLOT_CLASSES] <= 3'($countones(committed));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,13 +80,16 @@ module dgf_rob_counters
     end
   end
 
-  logic [NumHpm-1:0] hpm_count;
+  logic [NumHpm-1:0][2:0] hpm_count;
 
   always_comb begin
     for (int i = 0; i < NumHpm; i++) begin
-      hpm_count[i] = 1'b0;
+      hpm_count[i] = '0;
       if (hpm_event[i] < XLEN'(NumEvents)) begin
-        hpm_count[i] = event_pulse[EventSelectWidth'(hpm_event[i])];
+        hpm_count[i] = 3'(event_pulse[EventSelectWidth'(hpm_event[i])]);
+      end
+      for (int index = 0; index < CountEvents; index++) begin
+        if (hpm_event[i] == XLEN'(SlotEventFirst + index)) hpm_count[i] = event_count[index];
       end
     end
   end
@@ -106,8 +125,8 @@ module dgf_rob_counters
       for (int i = 0; i < NumHpm; i++) begin
         if (write_counter && (write_addr[4:0] == 5'(HpmFirst + i))) begin
           hpm_counter[i] <= write_data;
-        end else if (!count_inhibit[HpmFirst+i] && hpm_count[i]) begin
-          hpm_counter[i] <= advance(hpm_counter[i], 4'd1);
+        end else if (!count_inhibit[HpmFirst+i] && (hpm_count[i] != '0)) begin
+          hpm_counter[i] <= advance(hpm_counter[i], 4'(hpm_count[i]));
         end
       end
     end

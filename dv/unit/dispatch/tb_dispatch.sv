@@ -38,6 +38,24 @@ module tb_dispatch #(
   int alubr_overflow = 0;
   int queue_limit = 0;
 
+  // slot accounting: the classes expected two cycles later, and the state behind them
+  int expected_slots[SLOT_CLASSES];
+  int expected_later[SLOT_CLASSES];
+  int expected_known = 0;
+  bit model_refill = 0;
+  bit model_held = 0;
+  slot_class_e model_held_class = SLOT_EMPTY;
+  int class_seen[SLOT_CLASSES];
+
+  localparam slot_class_e Gaps[6] = '{
+      SLOT_EMPTY,
+      SLOT_EMPTY_REDIRECT,
+      SLOT_REGISTERS,
+      SLOT_CHECKPOINTS,
+      SLOT_RECORDS,
+      SLOT_FP0
+  };
+
   task automatic fail(string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
@@ -76,6 +94,26 @@ module tb_dispatch #(
     return op;
   endfunction
 
+  // rename's classes of each op, which dispatch takes as given
+  function automatic steer_t op_steer(renamed_op_t op);
+    steer_t steer;
+    steer.no_uop = op.m.f.zero_idiom || op.m.fault.valid || op.m.f.fu == FU_NONE ||
+        (op.m.f.fu == FU_SYSTEM && op.m.f.op != 6'(SYS_SFENCE_VMA));
+    steer.load = !steer.no_uop &&
+        (op.m.f.fu == FU_LOAD || (op.m.f.fu == FU_AMO && op.m.f.op == 6'(AMO_LR)));
+    steer.store = !steer.no_uop && !steer.load && (op.m.f.fu == FU_STORE || op.m.f.fu == FU_AMO);
+    steer.alu = !steer.no_uop && op.m.f.fu == FU_ALU;
+    case (op.m.f.fu)
+      FU_BRANCH, FU_CSR, FU_SYSTEM: steer.pipe = PIPE_ALUBR;
+      FU_MUL, FU_DIV, FU_I2F: steer.pipe = PIPE_MULDIV;
+      FU_LOAD, FU_STORE, FU_AMO: steer.pipe = steer.load ? PIPE_LD : PIPE_ST;
+      FU_FMA: steer.pipe = PIPE_FP0;
+      FU_FADD: steer.pipe = PIPE_FP1;
+      default: steer.pipe = PIPE_ALU0;
+    endcase
+    return steer;
+  endfunction
+
   // reference steering and fit, written from the dispatch rules
   task automatic check();
     int count;
@@ -90,6 +128,9 @@ module tb_dispatch #(
     int high;
     bit brfirst;
     bit kill;
+    slot_class_e stop;
+    slot_class_e classes[RENAME_WIDTH];
+    stop = SLOT_ST;
     count = 0;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) if (renamed.valid[slot]) count++;
     kill = flush.valid || (branch.valid && branch.mispredict);
@@ -132,6 +173,11 @@ module tb_dispatch #(
           queue_count[pipe] + parts > dispatch.free[pipe] || slot + 1 > rob_alloc.free ||
           loads + load > lsq_alloc.lq_free || stores_seen + store > lsq_alloc.sq_free) begin
         if (queue_count[pipe] + parts > 2) queue_limit++;
+        if (slot + 1 > rob_alloc.free) stop = SLOT_ROB;
+        else if (loads + load > lsq_alloc.lq_free) stop = SLOT_LQ;
+        else if (stores_seen + store > lsq_alloc.sq_free) stop = SLOT_SQ;
+        else if (queue_count[pipe] + parts > 2 || queue_count[pipe] + parts > dispatch.free[pipe])
+          stop = slot_class_e'(int'(SLOT_ALU0) + pipe);
         break;
       end
       if (pipe == PIPE_ALUBR && op.m.f.fu == FU_ALU) alubr_overflow++;
@@ -201,12 +247,42 @@ module tb_dispatch #(
       end
     end
     if (events.dispatch_stall !== (!kill && count > 0 && take == 0)) fail("dispatch_stall");
+
+    // slot classes, counted two cycles later
+    if (expected_known == 2) begin
+      for (int index = 0; index < SLOT_CLASSES; index++) begin
+        if (int'(events.slots[index]) != expected_slots[index]) begin
+          fail($sformatf("slot class %0d counts %0d, expected %0d", index,
+                         events.slots[index], expected_slots[index]));
+        end
+      end
+    end
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (slot < count) classes[slot] = (kill || slot < take) ? SLOT_FILLED : stop;
+      else if (model_held) classes[slot] = model_held_class;
+      else if (model_refill && renamed.gap == SLOT_EMPTY) classes[slot] = SLOT_EMPTY_REDIRECT;
+      else classes[slot] = renamed.gap;
+    end
+    expected_slots = expected_later;
+    foreach (expected_later[index]) expected_later[index] = 0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      expected_later[classes[slot]]++;
+      class_seen[classes[slot]]++;
+    end
+    if (expected_known < 2) expected_known++;
+    if (kill) model_refill = 1;
+    else if (count > 0) model_refill = 0;
+    model_held = !kill && take < count;
+    model_held_class = stop;
   endtask
 
   initial begin
     rst_n = 1'b0;
     renamed.valid = '0;
     renamed.op = '0;
+    renamed.gap = SLOT_EMPTY;
+    renamed.steer = '0;
+    foreach (class_seen[index]) class_seen[index] = 0;
     dispatch.used = '0;
     dispatch.free = '0;
     rob_alloc.next_id = '0;
@@ -226,11 +302,14 @@ module tb_dispatch #(
     rst_n = 1'b1;
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       int count;
+      // inputs change after the edge, so the slot counters hold the classes of two cycles before
       @(posedge clk);
+      #1;
       count = $urandom_range(RENAME_WIDTH);
       for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
         renamed.valid[slot] = slot < count;
         renamed.op[slot] = random_op(cycle * 4 + slot);
+        renamed.steer[slot] = op_steer(renamed.op[slot]);
       end
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         dispatch.used[pipe] = 4'($urandom_range(12));
@@ -258,6 +337,7 @@ module tb_dispatch #(
       branch.tag = brtag_t'($urandom_range(11));
       branch.mispredict = branch.valid && $urandom_range(3) == 0;
       flush.valid = $urandom_range(49) == 0;
+      renamed.gap = Gaps[$urandom_range(5)];
       #1 check();
     end
     $display(
@@ -265,6 +345,9 @@ module tb_dispatch #(
         taken_total, partial, stores, alubr_overflow, queue_limit);
     if (alubr_overflow < 10 || queue_limit < 10 || partial < 100)
       fail("a scenario was not reached");
+    for (int index = 0; index < SLOT_CLASSES; index++) begin
+      if (class_seen[index] == 0) fail($sformatf("slot class %0d never seen", index));
+    end
     if (errors == 0) $display("PASS tb_dispatch");
     else $fatal(1, "FAIL tb_dispatch: %0d errors", errors);
     $finish;

@@ -741,6 +741,7 @@ module tb_rename #(
     idle_inputs();
     macro.valid = '0;
     macro.op = '0;
+    macro.record_wait = 1'b0;
     new_phase();
     commit_percent = 90;
     model_reset();

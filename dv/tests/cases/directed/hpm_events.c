@@ -16,6 +16,10 @@
 #define EVENT_DTLB_MISS 5
 #define EVENT_L2_MISS 6
 #define EVENT_LOAD_REPLAY 7
+#define EVENT_SLOT_FILLED 30
+#define EVENT_SLOT_EMPTY_REDIRECT 31
+#define EVENT_SLOT_EMPTY 32
+#define EVENT_COMMITTED 47
 
 #define WORDS 8192
 #define REGIONS 40
@@ -81,5 +85,30 @@ int main(void) {
       : "+r"(trips));
   mispredicts = CSR_READ(mhpmcounter3) - before;
   if (mispredicts > MISPREDICT_LIMIT) return 10;
+
+  /* slot events add up to four a cycle: filled slots cover the committed macro-ops, and the
+     loop's exit leaves slots empty behind its redirect */
+  CSR_WRITE(mhpmevent4, EVENT_SLOT_FILLED);
+  CSR_WRITE(mhpmevent5, EVENT_COMMITTED);
+  CSR_WRITE(mhpmevent6, EVENT_SLOT_EMPTY_REDIRECT);
+  CSR_WRITE(mhpmevent7, EVENT_SLOT_EMPTY);
+  uint64_t cycles = CSR_READ(mcycle);
+  uint64_t instructions = CSR_READ(minstret);
+  uint64_t filled = CSR_READ(mhpmcounter4);
+  uint64_t committed = CSR_READ(mhpmcounter5);
+  uint64_t redirect = CSR_READ(mhpmcounter6);
+  uint64_t empty = CSR_READ(mhpmcounter7);
+  trips = LOOP_TRIPS;
+  __asm__ volatile("3: addi %0, %0, -1\n\tbnez %0, 3b" : "+r"(trips));
+  empty = CSR_READ(mhpmcounter7) - empty;
+  redirect = CSR_READ(mhpmcounter6) - redirect;
+  committed = CSR_READ(mhpmcounter5) - committed;
+  filled = CSR_READ(mhpmcounter4) - filled;
+  instructions = CSR_READ(minstret) - instructions;
+  cycles = CSR_READ(mcycle) - cycles;
+  if (committed < LOOP_TRIPS || committed > instructions) return 11;
+  if (filled < committed) return 12;
+  if (filled + redirect + empty > 4 * cycles) return 13;
+  if (redirect == 0) return 14;
   return 0;
 }
