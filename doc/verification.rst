@@ -83,8 +83,8 @@ Other checks
    * - ``make measure``
      - The performance figures of the README, from the core's counters, the
        memory model and a bound probe that times mispredicted branches.
-       Each integer kernel runs a second time for a table of its lost
-       cycles and events (see below).
+       Each integer kernel runs once a turn for a table of its dispatch
+       slots by class (see below).
    * - ``make equiv``
      - Each unit's synthesized netlist, or a routed one, proved equal to
        its RTL (see Netlist checks). Not run in CI.
@@ -128,8 +128,13 @@ kernel's first ``dgf_mark`` then programs the six counters for turn N.
 Without it ``fromhost`` reads 0 and the selectors are left alone, so the
 program's commits still match Spike's. ``dgf_perf_since`` reports the six
 counts after the cycles and instructions (``perf 2`` to ``perf 7``).
-``make measure`` runs each integer kernel once a turn and refuses a kernel
-whose two windows differ.
+``make measure`` runs each integer kernel once a turn, four times in all,
+and ``dv/scripts/slot_breakdown.py`` prints each kernel's slots by class as
+a share of four times its cycles, the squashed share (filled slots less
+committed macro-ops) and the mispredicts a thousand instructions, then the
+three largest lost classes of each kernel. It fails a kernel whose turns
+ran different cycles or instructions, whose logs lack a count, or whose
+slot classes do not add up to four times its cycles.
 
 .. list-table::
    :header-rows: 1
@@ -138,14 +143,21 @@ whose two windows differ.
    * - Turn
      - Events, in report order
    * - 0
-     - 9 (decode receives nothing), 25 (the same after a back-end
-       redirect), 1 (mispredicts), 8 (dispatch stalls), 26 (ROB full),
-       27 (LQ or SQ full)
+     - 30 (filled), 31 (empty after a redirect), 32 (empty), 33 (ROB),
+       47 (committed macro-ops), 1 (mispredicts)
    * - 1
-     - 16 (store-set waits), 17 (store-data waits), 7 (load replays),
-       4 (D-cache misses)
+     - 34 to 39 (the ALU0, ALU1, ALU-BR, MUL-DIV, LD and ST queues)
+   * - 2
+     - 40 and 41 (the FP0 and FP1 queues), 42 (LQ), 43 (SQ), 44 (free
+       registers), 45 (checkpoints)
+   * - 3
+     - 46 (branch records), 25 (cycles in which decode receives nothing
+       after a back-end redirect), 16 (store-set waits), 17 (store-data
+       waits), 7 (load replays), 4 (D-cache misses)
 
-Events 9, 25, 8, 26 and 27 count cycles, and the others count events.
+The dispatch checker asserts in every test on the core that the slot
+events of each cycle add up to four and that the filled slots are the
+macro-ops taken or killed.
 
 MMU testbench
 -------------

@@ -1,5 +1,5 @@
 // measures, for every mispredicted branch, the cycles from the branch's F1 to
-// the correct path's F1, and prints the best case at the end of the run
+// the correct path's F1, and prints the best case and the averages at the end of the run
 module dgf_latency_probe
   import dgf_pkg::*;
 (
@@ -8,6 +8,7 @@ module dgf_latency_probe
     dgf_ftq_if ftq,
     dgf_macro_if macro_ops,
     dgf_rob_alloc_if rob_alloc,
+    dgf_dispatch_if dispatch,
     dgf_branch_if branch,
     dgf_flush_if flush,
     input vaddr_t branch_pc
@@ -27,6 +28,10 @@ module dgf_latency_probe
   longint unsigned best;
   longint unsigned count;
   longint unsigned total;
+  longint unsigned ready_count;
+  longint unsigned ready_total;
+  bit              ready_at_dispatch[ROB_DEPTH];
+  bit              waiting_ready;
   logic [VADDR_W-1:0] best_pc;
   logic [VADDR_W-1:0] waiting_pc;
 
@@ -34,6 +39,8 @@ module dgf_latency_probe
     best = '1;
     count = 0;
     total = 0;
+    ready_count = 0;
+    ready_total = 0;
     waiting = 0;
   end
 
@@ -44,6 +51,10 @@ module dgf_latency_probe
     end
     total += cycle - waiting_since;
     count++;
+    if (waiting_ready) begin
+      ready_total += cycle - waiting_since;
+      ready_count++;
+    end
     waiting = 0;
   endfunction
 
@@ -77,12 +88,22 @@ module dgf_latency_probe
         end
       end
 
+      // branches and jumps whose operands were ready when they entered their queue
+      for (int write = 0; write < QUEUE_WRITES; write++) begin
+        if (dispatch.valid[PIPE_ALUBR][write]) begin
+          ready_at_dispatch[dispatch.uop[PIPE_ALUBR][write].rob.idx] =
+              (!dispatch.uop[PIPE_ALUBR][write].psrc1_valid || dispatch.uop[PIPE_ALUBR][write].psrc1_ready) &&
+              (!dispatch.uop[PIPE_ALUBR][write].psrc2_valid || dispatch.uop[PIPE_ALUBR][write].psrc2_ready);
+        end
+      end
+
       // everything between decode and the rob is younger than a resolving branch
       if ((branch.valid && branch.mispredict) || flush.valid) decoded.delete();
       if (branch.valid && branch.mispredict) begin
         waiting = 1;
         waiting_since = f1_of_rob[branch.rob.idx];
         waiting_pc = branch_pc.addr;
+        waiting_ready = ready_at_dispatch[branch.rob.idx];
         // the redirect block can enter F1 in the cycle the branch resolves
         if (ftq.valid && ftq.ready && ftq.flush) record_latency();
       end
@@ -91,8 +112,11 @@ module dgf_latency_probe
 
   final begin
     if (count > 0) begin
-      $display("mispredict latency: best %0d cycles from the branch's F1 to correct-path F1 (pc %h), average %0d over %0d mispredicts",
-               best, best_pc, total / count, count);
+      $display({"mispredict latency: best %0d cycles from the branch's F1 to correct-path F1 (pc %h), ",
+                "average %0.1f over %0d mispredicts, average %0.1f over the %0d whose branch had its ",
+                "operands ready at dispatch"},
+               best, best_pc, real'(total) / count, count,
+               (ready_count > 0) ? real'(ready_total) / ready_count : 0.0, ready_count);
     end else begin
       $display("mispredict latency: no mispredict measured");
     end
@@ -106,6 +130,7 @@ bind dgf_core dgf_latency_probe u_latency_probe (
     .ftq      (ftq),
     .macro_ops(macro_ops),
     .rob_alloc(rob_alloc),
+    .dispatch (dispatch),
     .branch   (branch),
     .flush    (flush),
     .branch_pc(u_intex.done_uop_q[2].pc)

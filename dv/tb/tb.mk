@@ -122,11 +122,11 @@ endef
 $(foreach t,$(TB_RESET_PROGRAMS),$(eval $(call core_reset_test,$(t))))
 
 # the requirements' performance figures, from the core's own counters and the monitor
-#   make measure    IPC of the integer kernels (warm pass), chase's cycles a load, stream's
-#                   bytes a cycle at 40 cycles of memory latency, the same over a buffer larger
-#                   than the L2, the AXI read and write bytes a cycle of a copy larger than the
-#                   L2, the best-case cycles from a mispredicted branch's F1 to correct-path F1,
-#                   tlb_pages' L2 TLB hit rate and walks per thousand instructions, macro-ops a
+#   make measure    IPC of the integer kernels (warm pass) and their dispatch slots by class,
+#                   chase's cycles a load, stream's bytes a cycle at 40 cycles of memory latency,
+#                   the same over a buffer larger than the L2, the AXI read and write bytes a
+#                   cycle of a copy larger than the L2, the best and average cycles from a
+#                   mispredicted branch's F1 to correct-path F1, tlb_pages' L2 TLB hit rate and walks per thousand instructions, macro-ops a
 #                   cycle on straight-line code, and the hit rates of the indirect predictor and
 #                   the return stack
 MEASURE_DIR := build/measure
@@ -134,8 +134,9 @@ MEASURE_KERNELS := sort crc32 matmul list strsearch hash sieve fsm
 MEASURE_RUNS := $(MEASURE_KERNELS) chase stream mispredict_latency tlb_pages straight_line interp calls \
   stream_large copy_large
 MEASURE_RUNS += straddle_loop
-# a second run of each kernel counts the second turn of events (dgf_select_events in dgf_test.h)
-MEASURE_TURN1 := $(addsuffix .turn1,$(MEASURE_KERNELS))
+# each kernel runs once a turn of events (dgf_select_events in dgf_test.h)
+MEASURE_TURNS := 1 2 3
+MEASURE_TURN_RUNS := $(foreach t,$(MEASURE_TURNS),$(addsuffix .turn$(t),$(MEASURE_KERNELS)))
 $(foreach k,$(MEASURE_KERNELS),$(eval MEASURE_ARGS_$(k) := +perf_turn=0))
 MEASURE_ARGS_stream := +mem_latency=40
 MEASURE_ARGS_stream_large := +mem_latency=40
@@ -157,37 +158,22 @@ $(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
 	  { echo "FAIL $*: see $@"; exit 1; }
 	@grep -q '^PASS ' $@ || { echo "FAIL $*: see $@"; exit 1; }
 
-$(MEASURE_DIR)/%.turn1.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
-	@mkdir -p $(@D)
+define measure_turn
+$(MEASURE_DIR)/%.turn$(1).log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
+	@mkdir -p $$(@D)
 	@printf '%s\n' $(MEASURE_PROBE) > $(MEASURE_DIR)/probe.f
-	@$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) \
-	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$*.elf +perf_turn=1) > $@ 2>&1 || \
-	  { echo "FAIL $*.turn1: see $@"; exit 1; }
-	@grep -q '^PASS ' $@ || { echo "FAIL $*.turn1: see $@"; exit 1; }
-
-# lost cycles and events in each kernel's window; the two turns must see the same window.
-# full.4w is the cycles the kernel's instructions need at four a cycle, and rest the cycles
-# that neither it nor events 9 and 8 account for. Events 25, 26 and 27 count subsets of the
-# cycles of events 9 and 8, so a larger count fails.
-define measure_breakdown
-printf '%-10s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s %8s\n' kernel cycles full.4w \
-  fetch.9 redir.25 misp.1 disp.8 rob.26 lsq.27 set.16 data.17 repl.7 dmiss.4 rest; \
-for k in $(MEASURE_KERNELS); do \
-  awk -v k=$$k 'FNR == 1 { turn++ } \
-    /^perf [0-7]:/ { n = substr($$2, 1, length($$2) - 1); v[turn, n] = $$3 } \
-    END { if (v[1, 0] == "" || v[2, 5] == "") { print "FAIL " k ": missing perf lines"; exit 1 } \
-          if (v[1, 0] != v[2, 0] || v[1, 1] != v[2, 1]) { print "FAIL " k ": turns differ"; exit 1 } \
-          full = int((v[1, 1] + 3) / 4); \
-          printf "%-10s %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d %8d\n", k, v[1, 0], full, \
-            v[1, 2], v[1, 3], v[1, 4], v[1, 5], v[1, 6], v[1, 7], v[2, 2], v[2, 3], v[2, 4], v[2, 5], \
-            v[1, 0] - full - v[1, 2] - v[1, 5]; \
-          if (v[1, 3] > v[1, 2] || v[1, 6] > v[1, 5] || v[1, 7] > v[1, 5]) { \
-            print "FAIL " k ": event 25, 26 or 27 counts more cycles than its parent event"; exit 1 } }' \
-    $(MEASURE_DIR)/$$k.log $(MEASURE_DIR)/$$k.turn1.log || exit 1; \
-done
+	@$$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$$(call sim_dpi_lib,$(TB_DPI_LIB)) \
+	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$$*.elf +perf_turn=$(1)) > $$@ 2>&1 || \
+	  { echo "FAIL $$*.turn$(1): see $$@"; exit 1; }
+	@grep -q '^PASS ' $$@ || { echo "FAIL $$*.turn$(1): see $$@"; exit 1; }
 endef
 
-measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN1)))
+$(foreach t,$(MEASURE_TURNS),$(eval $(call measure_turn,$(t))))
+
+# dispatch slots by class in each kernel's window, which fails unless they add up to four a cycle
+MEASURE_SLOTS := $(TB_ROOT)/../scripts/slot_breakdown.py
+
+measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN_RUNS)))
 	@for k in $(MEASURE_KERNELS); do \
 	  awk -v k=$$k '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
 	    END { if (c == "" || i == "") { print "FAIL " k ": no perf lines"; exit 1 } \
@@ -234,5 +220,4 @@ measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_
 	  END { if (a == "" || b == "") { print "FAIL straddle_loop: no perf lines"; exit 1 } \
 	        printf "straddle_loop warm pass: %.2f cycles a round of a loop whose taken branch straddles two fetch blocks, %.2f with the branch inside one (%d rounds; target 2)\n", a / n, b / n, n }' \
 	  $(MEASURE_DIR)/straddle_loop.log
-	@echo "lost cycles and events in each kernel's window, by event number"
-	@$(measure_breakdown)
+	@$(PYTHON) $(MEASURE_SLOTS) $(MEASURE_DIR) $(MEASURE_KERNELS)

@@ -210,10 +210,15 @@ typedef struct {
 /* A measurement puts its turn plus one in fromhost, and each turn counts its
    own six events over the same window. Zero, as in every other run, leaves
    the selectors alone, which Spike would not hold. Event numbers are those of
-   mhpmevent. */
+   mhpmevent. The first three turns and event 46 count every dispatch slot. */
+#define DGF_PERF_TURNS 4
+
 static inline void dgf_select_events(uint64_t turn) {
-  static const uint8_t turns[2][DGF_PERF_EVENTS] = {{9, 25, 1, 8, 26, 27}, {16, 17, 7, 4, 0, 0}};
-  const uint8_t *events = turns[turn & 1];
+  static const uint8_t turns[DGF_PERF_TURNS][DGF_PERF_EVENTS] = {{30, 31, 32, 33, 47, 1},
+                                                                 {34, 35, 36, 37, 38, 39},
+                                                                 {40, 41, 42, 43, 44, 45},
+                                                                 {46, 25, 16, 17, 7, 4}};
+  const uint8_t *events = turns[turn % DGF_PERF_TURNS];
   __asm__ volatile(
       "csrw mhpmevent3, %0\n\tcsrw mhpmevent4, %1\n\tcsrw mhpmevent5, %2\n\t"
       "csrw mhpmevent6, %3\n\tcsrw mhpmevent7, %4\n\tcsrw mhpmevent8, %5"
