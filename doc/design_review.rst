@@ -268,3 +268,27 @@ with the rule below removed.
      - high
      - A split load has read its lower doubleword from its LO pass on.
      - ``tb_lsu`` (``lsu_misaligned``); split-store model
+
+Review of the closure changes
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-20
+     - A mispredict kills the group in dispatch, whose four slots fall in
+       no class. A flush that kills 150 macro-ops cannot be counted at
+       four a cycle.
+     - low
+     - A group killed in dispatch counts as filled. Squashed slots are
+       filled slots less committed macro-ops, which have an event of
+       their own.
+     - ``make measure``, which fails when a kernel's slot classes do not
+       add up to four times its cycles; the slot-count assertions of the
+       dispatch checker; ``tb_dispatch``; ``hpm_events.c``
