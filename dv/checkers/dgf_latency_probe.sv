@@ -112,9 +112,8 @@ module dgf_latency_probe
 
   final begin
     if (count > 0) begin
-      $display({"mispredict latency: best %0d cycles from the branch's F1 to correct-path F1 (pc %h), ",
-                "average %0.1f over %0d mispredicts, average %0.1f over the %0d whose branch had its ",
-                "operands ready at dispatch"},
+      // one literal, because a format built by concatenation is printed as text
+      $display("mispredict latency: best %0d cycles from the branch's F1 to correct-path F1 (pc %h), average %0.1f over %0d mispredicts, average %0.1f over the %0d whose branch had its operands ready at dispatch",
                best, best_pc, real'(total) / count, count,
                (ready_count > 0) ? real'(ready_total) / ready_count : 0.0, ready_count);
     end else begin
