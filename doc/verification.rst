@@ -127,7 +127,13 @@ With ``+perf_turn=N`` the testbench places N + 1 in ``fromhost``, and a
 kernel's first ``dgf_mark`` then programs the six counters for turn N.
 Without it ``fromhost`` reads 0 and the selectors are left alone, so the
 program's commits still match Spike's. ``dgf_perf_since`` reports the six
-counts after the cycles and instructions (``perf 2`` to ``perf 7``).
+counts after the cycles and instructions (``perf 2`` to ``perf 7``). In a
+measurement, ``dgf_mark`` and ``dgf_perf_since`` stop every counter with one
+write of ``mcountinhibit`` while they read them and start them again with
+another, so the events cover exactly the cycles of ``mcycle``. Without this,
+the reads of the counters at either end of the window fall in different
+cycles, and the slot events of crc32 came to at least 268 more than four
+times its cycles.
 ``make measure`` runs each integer kernel once a turn, four times in all,
 and ``dv/scripts/slot_breakdown.py`` prints each kernel's slots by class as
 a share of four times its cycles, the squashed share (filled slots less

@@ -239,16 +239,31 @@ static inline void dgf_read_events(uint64_t *events) {
                    : "memory");
 }
 
+/* A measurement stops every counter in one write while it reads them, so the
+   events cover exactly the cycles of mcycle and the slot events add up to four
+   a cycle. */
+static uint64_t dgf_turn;
+
+static inline void dgf_freeze(void) {
+  if (dgf_turn != 0) __asm__ volatile("csrw mcountinhibit, %0" : : "r"(~0ull) : "memory");
+}
+
+static inline void dgf_thaw(void) {
+  if (dgf_turn != 0) __asm__ volatile("csrw mcountinhibit, zero" : : : "memory");
+}
+
 /* the first mark selects the events; counters are read outside the cycle window */
 static inline dgf_mark_t dgf_mark(void) {
   dgf_mark_t mark;
-  uint64_t turn = DGF_REG64(DGF_FROMHOST);
-  if (turn != 0 && read_csr(mhpmevent3) == 0) dgf_select_events(turn - 1);
+  dgf_turn = DGF_REG64(DGF_FROMHOST);
+  if (dgf_turn != 0 && read_csr(mhpmevent3) == 0) dgf_select_events(dgf_turn - 1);
+  dgf_freeze();
   dgf_read_events(mark.events);
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(mark.instret), "=r"(mark.cycle)
                    :
                    : "memory");
+  dgf_thaw();
   return mark;
 }
 
@@ -258,11 +273,13 @@ static inline dgf_mark_t dgf_mark(void) {
 /* then the six event counts, in the order of the turn */
 static inline void dgf_perf_since(dgf_mark_t start) {
   dgf_mark_t end;
+  dgf_freeze();
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(end.instret), "=r"(end.cycle)
                    :
                    : "memory");
   dgf_read_events(end.events);
+  dgf_thaw();
   dgf_perf_report(end.cycle - start.cycle, end.instret - start.instret);
   for (int i = 0; i < DGF_PERF_EVENTS; i++) DGF_REG64(DGF_PERF) = end.events[i] - start.events[i];
 }
