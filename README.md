@@ -84,7 +84,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Tests, including every program on the core with each retired instruction compared | 180 of 180 pass, among them all 130 programs and two runs with a reset under traffic; `dv/known_failures.txt` lists none | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.01 (sort 0.65, hash 0.81, fsm 0.90, strsearch 1.03, crc32 1.13, list 1.31, matmul 1.51, sieve 1.53) | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
-| Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14 | at most 13 in the best case | `make measure` |
+| Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Dispatch slots of the integer kernels by class | crc32 complete, adding up to four times its cycles exactly; sort and matmul in part (table below) | every slot in one class | `make measure` |
 | Straight-line ALU code | 2.97 macro-ops a cycle | 4 | `make measure` |
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
@@ -157,7 +157,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - `make measure` did not run to completion on this tree, because the simulator ran about ten times slower than usual on the shared machine. Its kernel runs were made one by one instead: all four turns of crc32, whose slot classes pass the sum check, and turn 0 of sort and matmul, so the slot table above is partial. The IPC of sort and matmul is unchanged (0.65 and 1.51); crc32's window now also holds the counter stops at its ends (1.12 over 16,425 cycles, against 1.13 over 16,384).
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had (its own gap class is not kept), so a short group that is also split counts its gap as blocked.
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
-- The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14 (`make measure`, mispredict_latency).
+- The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14.7 (`make measure`, mispredict_latency). Branches whose operands were ready at dispatch average 14.6, so the wait for operands does not explain the gap.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
