@@ -85,7 +85,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.01 (sort 0.65, hash 0.81, fsm 0.90, strsearch 1.03, crc32 1.13, list 1.31, matmul 1.51, sieve 1.53) | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
-| Dispatch slots of the integer kernels by class | crc32 and sort complete, each adding up to four times its cycles exactly; matmul in part (table below) | every slot in one class | `make measure` |
+| Dispatch slots of the integer kernels by class | crc32, sort and matmul, each adding up to four times its cycles exactly (table below); the other five kernels not run | every slot in one class | `make measure` |
 | Straight-line ALU code | 2.97 macro-ops a cycle | 4 | `make measure` |
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
@@ -104,15 +104,15 @@ The layout, equivalence and gate-level figures were taken on the units' RTL as i
 
 ### Dispatch slots by kernel
 
-Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of crc32 and sort ran, and the classes of each add up to exactly four times its cycles. Only turn 0 of matmul ran, before the counters were stopped around their reads, so its blocked classes other than the ROB are given as one remainder.
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of crc32, sort and matmul ran, and the classes of each add up to exactly four times its cycles. The other five kernels were not run on this tree.
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | sort | 55,649 | 0.64 | 35.1% | 18.9% | 32.7% | 27.5% | 0.0% | 4.7% (ST 4.2%, LD 0.5%) | 82.7 |
 | crc32 | 16,425 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.1% (ALU0 53.5%, ALU1 8.4%, ALU-BR 0.1%, ST 0.1%) | 0.3 |
-| matmul | 39,077 | 1.51 | 40.8% | 3.1% | 6.8% | 19.9% | 0.0% | 32.5% | 7.2 |
+| matmul | 37,244 | 1.58 | 44.5% | 5.0% | 7.0% | 11.5% | 0.0% | 37.0% (branch records 36.9%) | 7.2 |
 
-The largest losses are the front end's in sort (empty after a redirect, then empty) and the issue queues' in crc32, whose ALU queues fill behind its loop-carried chain through the table load. Sort's next loss is the ST queue, which takes one store a cycle because a store fills both of its writes, so the second store of a swap waits a cycle. When both twins are full the group is counted against ALU0, the first queue checked. No kernel measured lost a slot to the ROB, and neither crc32 nor sort lost one to the LQ, SQ, free registers, checkpoints or branch records, so no back-end loss in dispatch, rename or the ROB was found to remove.
+The largest losses are the front end's in sort (empty after a redirect, then empty) and the issue queues' in crc32, whose ALU queues fill behind its loop-carried chain through the table load. Sort's next loss is the ST queue, which takes one store a cycle because a store fills both of its writes, so the second store of a swap waits a cycle. Matmul loses 36.9% of its slots while decode holds a group for a free entry of the 32-entry branch record queue, which frees entries only at commit; this is the largest back-end loss measured, and it lies in fetch's record queue. When both twins are full the group is counted against ALU0, the first queue checked. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints, and matmul lost 10 slots in 148,976 to free registers, so no back-end loss in dispatch, rename or the ROB was found to remove.
 
 ### Area and timing by unit
 
@@ -154,7 +154,7 @@ The ten worst failing path groups of the whole core, by the register at the end 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
 - The IPC over the integer kernels is 1.01 against the target of 1.4 (`make measure`, which also prints each kernel's dispatch slots by class). Sort, hash and fsm are held by data-dependent mispredicts, which take about 80% of sort's cycles and 60% of hash's and fsm's; crc32 runs at its loop-carried chain of 8 cycles a byte, and list loses one cycle a node because oldest-first select gives the single load pipe to the node's older value load before its next-pointer load. Full issue queues in crc32 and list are a symptom of these chains, not a cause.
-- `make measure` did not run to completion on this tree, because the simulator ran about ten times slower than usual on the shared machine. Its kernel runs were made one by one instead: all four turns of crc32 and sort, whose slot classes pass the sum check, and turn 0 of matmul, so the slot table above is partial. The IPC of matmul is unchanged (1.51); the windows of crc32 and sort now also hold the counter stops at their ends (crc32 1.12 over 16,425 cycles against 1.13 over 16,384, sort 0.64 over 55,649 against 0.65 over 55,573).
+- `make measure` did not run to completion on this tree, because the simulator ran about ten times slower than usual on the shared machine. Its kernel runs were made one by one instead: all four turns of crc32, sort and matmul, whose slot classes pass the sum check, so the slot table above leaves out five kernels and the IPC figure above predates this tree. The counter stops around the reads also moved the kernels' code, and their windows changed: crc32 1.12 over 16,425 cycles against 1.13 over 16,384, sort 0.64 over 55,649 against 0.65 over 55,573, and matmul 1.58 over 37,244 against 1.51 over 39,077.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had (its own gap class is not kept), so a short group that is also split counts its gap as blocked.
 - Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
 - The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14.7 (`make measure`, mispredict_latency). Branches whose operands were ready at dispatch average 14.6, so the wait for operands does not explain the gap.
