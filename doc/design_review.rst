@@ -234,6 +234,17 @@ written.
        over branches.
      - ``alubr_priority.S``; ``dgf_issue_queue_chk`` (no entry passed
        over more than four times)
+   * - DR-20
+     - A mispredict kills the group in dispatch, whose four slots fall in
+       no class. A flush that kills 150 macro-ops cannot be counted at
+       four a cycle.
+     - low
+     - A group killed in dispatch counts as filled. Squashed slots are
+       filled slots less committed macro-ops, which have an event of
+       their own.
+     - ``make measure``, which fails when a kernel's slot classes do not
+       add up to four times its cycles; the slot-count assertions of the
+       dispatch checker; ``tb_dispatch``; ``hpm_events.c``
    * - DR-21
      - A crossing ``sd`` with both TLB entries writable and D clear,
        where the upper page's PTE lost W in memory without

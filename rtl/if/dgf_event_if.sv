@@ -1,5 +1,7 @@
 // performance events, one-cycle pulses counted by the hpm counters
 interface dgf_event_if;
+  import dgf_pkg::*;
+
   logic icache_miss;
   logic itlb_miss;
   logic dcache_miss;
@@ -39,6 +41,9 @@ interface dgf_event_if;
   logic rob_full;
   logic lsq_full;
 
+  // dispatch slots by class, each zero to four a cycle
+  logic [SLOT_CLASSES-1:0][2:0] slots;
+
   modport fetch(
       output fetch_stall,
       output indirect_hit,
@@ -67,7 +72,12 @@ interface dgf_event_if;
   );
   modport mmu(output l2tlb_miss, output walk, output walk_cache_hit);
   modport l2(output l2_miss);
-  modport dispatch(output dispatch_stall, output rob_full, output lsq_full);
+  modport dispatch(
+      output dispatch_stall,
+      output rob_full,
+      output lsq_full,
+      output slots
+  );
   modport rob(
       input icache_miss,
       input itlb_miss,
@@ -96,6 +106,7 @@ interface dgf_event_if;
       input rob_full,
       input lsq_full,
       input ubtb_redirect,
-      input ubtb_override
+      input ubtb_override,
+      input slots
   );
 endinterface

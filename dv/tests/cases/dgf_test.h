@@ -210,10 +210,15 @@ typedef struct {
 /* A measurement puts its turn plus one in fromhost, and each turn counts its
    own six events over the same window. Zero, as in every other run, leaves
    the selectors alone, which Spike would not hold. Event numbers are those of
-   mhpmevent. */
+   mhpmevent. The first three turns and event 46 count every dispatch slot. */
+#define DGF_PERF_TURNS 4
+
 static inline void dgf_select_events(uint64_t turn) {
-  static const uint8_t turns[2][DGF_PERF_EVENTS] = {{9, 25, 1, 8, 26, 27}, {16, 17, 7, 4, 0, 0}};
-  const uint8_t *events = turns[turn & 1];
+  static const uint8_t turns[DGF_PERF_TURNS][DGF_PERF_EVENTS] = {{30, 31, 32, 33, 47, 1},
+                                                                 {34, 35, 36, 37, 38, 39},
+                                                                 {40, 41, 42, 43, 44, 45},
+                                                                 {46, 25, 16, 17, 7, 4}};
+  const uint8_t *events = turns[turn % DGF_PERF_TURNS];
   __asm__ volatile(
       "csrw mhpmevent3, %0\n\tcsrw mhpmevent4, %1\n\tcsrw mhpmevent5, %2\n\t"
       "csrw mhpmevent6, %3\n\tcsrw mhpmevent7, %4\n\tcsrw mhpmevent8, %5"
@@ -234,16 +239,31 @@ static inline void dgf_read_events(uint64_t *events) {
                    : "memory");
 }
 
+/* A measurement stops every counter in one write while it reads them, so the
+   events cover exactly the cycles of mcycle and the slot events add up to four
+   a cycle. */
+static uint64_t dgf_turn;
+
+static inline void dgf_freeze(void) {
+  if (dgf_turn != 0) __asm__ volatile("csrw mcountinhibit, %0" : : "r"(~0ull) : "memory");
+}
+
+static inline void dgf_thaw(void) {
+  if (dgf_turn != 0) __asm__ volatile("csrw mcountinhibit, zero" : : : "memory");
+}
+
 /* the first mark selects the events; counters are read outside the cycle window */
 static inline dgf_mark_t dgf_mark(void) {
   dgf_mark_t mark;
-  uint64_t turn = DGF_REG64(DGF_FROMHOST);
-  if (turn != 0 && read_csr(mhpmevent3) == 0) dgf_select_events(turn - 1);
+  dgf_turn = DGF_REG64(DGF_FROMHOST);
+  if (dgf_turn != 0 && read_csr(mhpmevent3) == 0) dgf_select_events(dgf_turn - 1);
+  dgf_freeze();
   dgf_read_events(mark.events);
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(mark.instret), "=r"(mark.cycle)
                    :
                    : "memory");
+  dgf_thaw();
   return mark;
 }
 
@@ -253,11 +273,13 @@ static inline dgf_mark_t dgf_mark(void) {
 /* then the six event counts, in the order of the turn */
 static inline void dgf_perf_since(dgf_mark_t start) {
   dgf_mark_t end;
+  dgf_freeze();
   __asm__ volatile("csrr %0, minstret\n\tcsrr %1, mcycle"
                    : "=r"(end.instret), "=r"(end.cycle)
                    :
                    : "memory");
   dgf_read_events(end.events);
+  dgf_thaw();
   dgf_perf_report(end.cycle - start.cycle, end.instret - start.instret);
   for (int i = 0; i < DGF_PERF_EVENTS; i++) DGF_REG64(DGF_PERF) = end.events[i] - start.events[i];
 }

@@ -40,6 +40,7 @@ Dogfish-OoO is a four-wide out-of-order RV64GC application core in hand-written,
 - 48-entry load queue and 32-entry store queue with per-byte forwarding, a store-set dependence predictor (1,024-entry set table, last-fetched-store table) under which loads pass older stores of unknown address, ordering-violation detection with refetch from the load, in-order store drain with merging, LR/SC, AMOs, fences, misaligned accesses split in the load and store pipes into two halves, each translated, checked and forwarded on its own, across doublewords, lines and pages, and uncached I/O in program order.
 - 32 KiB 8-way write-back D-cache with 10 MSHRs, a page-walk port that holds one PTE read per walker, a forward-progress rule for sets crowded with misses, and a stride-and-stream prefetcher that fills the D-cache (near) and the L2 alone (far); 512 KiB 8-way L2 with 16 MSHRs, one lookup per line miss and a 128-bit AXI4 master.
 - MMU with a 1,024-entry unified L2 TLB and a superpage array, a page-walk cache, two concurrent page walkers shared by both L1 TLBs (the DTLB holds two misses, each with its own fault record, and keeps the answer to the oldest access's miss until that access uses it), 16 PMP entries, hardware A/D update and sfence.vma; 160-entry ROB with the CSR file, precise traps, interrupts and performance counters with 29 events.
+- MMU with a 1,024-entry unified L2 TLB and a superpage array, a page-walk cache, two concurrent page walkers shared by both L1 TLBs (the DTLB holds two misses, each with its own fault record, and keeps the answer to the oldest access's miss until that access uses it), 16 PMP entries, hardware A/D update and sfence.vma; 160-entry ROB with the CSR file, precise traps, interrupts and performance counters with 27 events, and slot events that place every dispatch slot of every cycle in one class (filled, empty after a redirect or otherwise, or blocked by a named resource).
 
 The specification is in `doc/`: the ports, AXI4 usage, memory map and ordering rules (`doc/interface.rst`), the CSRs and performance events (`doc/csr.rst`), the front end and its stage timing (`doc/frontend.rst`), the dividers (`doc/execution.rst`), memory ordering, translation, the prefetcher and the protocol models (`doc/memory.rst`), the verification plan (`doc/verification.rst`) and the design review table (`doc/design_review.rst`). Software sees the core through `sw/include/dgf_platform.h`.
 
@@ -87,6 +88,9 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14 | at most 13 in the best case | `make measure` |
 | Straight-line code mixing ALU, load, store and FP instructions (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles); the loop's closing branch takes the rest | 4 | `make measure` |
 | Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle | at most 3, the three ALU pipes | `make measure` |
+| Mispredicted branch's F1 to correct-path F1 | best 12 cycles, average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
+| Dispatch slots of the integer kernels by class | crc32, sort and matmul, each adding up to four times its cycles exactly (table below); the other five kernels not run | every slot in one class | `make measure` |
+| Straight-line ALU code | 2.97 macro-ops a cycle | 4 | `make measure` |
 | Loop whose taken branch straddles two fetch blocks | 2.42 cycles a round, against 2.47 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls) | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache | none stated | `make measure` |
@@ -102,6 +106,18 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 The layout, equivalence and gate-level figures were taken on the units' RTL as it stood before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, so they do not yet cover those changes. `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's result.
 
+### Dispatch slots by kernel
+
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of crc32, sort and matmul ran, and the classes of each add up to exactly four times its cycles. The other five kernels were not run on this tree.
+
+| Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
+|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+| sort | 55,649 | 0.64 | 35.1% | 18.9% | 32.7% | 27.5% | 0.0% | 4.7% (ST 4.2%, LD 0.5%) | 82.7 |
+| crc32 | 16,425 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.1% (ALU0 53.5%, ALU1 8.4%, ALU-BR 0.1%, ST 0.1%) | 0.3 |
+| matmul | 37,244 | 1.58 | 44.5% | 5.0% | 7.0% | 11.5% | 0.0% | 37.0% (branch records 36.9%) | 7.2 |
+
+The largest losses are the front end's in sort (empty after a redirect, then empty) and the issue queues' in crc32, whose ALU queues fill behind its loop-carried chain through the table load. Sort's next loss is the ST queue, which takes one store a cycle because a store fills both of its writes, so the second store of a swap waits a cycle. Matmul loses 36.9% of its slots while decode holds a group for a free entry of the 32-entry branch record queue, which frees entries only at commit; this is the largest back-end loss measured, and it lies in fetch's record queue. When both twins are full the group is counted against ALU0, the first queue checked. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints, and matmul lost 10 slots in 148,976 to free registers, so no back-end loss in dispatch, rename or the ROB was found to remove.
+
 ### Area and timing by unit
 
 Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache.
@@ -114,6 +130,10 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 27,654 | 11 | 28,000 | 187.4 |
 | dgf_dispatch | 11,667 | 0 | 10,000 | -7.8 |
 | dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
+| dgf_decode | 20,257 | 0 | 22,000 | 24.1 |
+| dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
+| dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
+| dgf_issue (queues and register files) | 162,338 | 0 | 140,000 | 48.7 |
 | dgf_intex | 36,170 | 0 | 40,000 | -217.6 |
 | dgf_fpu | 28,368 | 0 | 45,000 | -144.0 |
 | dgf_lsu | 107,480 | 4 | 45,000 | -147.7 |
@@ -153,6 +173,17 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The core meets the cell limit with 497,093 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 295.8 ps, although the synthesis tool's layout estimate meets it with 16 ps to spare. Rename's ready now ends in registers at dgf_fetch's edge, because branch records and block releases are written there a cycle after decode hands them over. The worst groups (timing table above) are in the ROB's event and completion registers, fp1's divider, the issue queues' sources and decode's fetch buffer. In the core, 15 end points of dgf_fetch still fail, by up to 43.8 ps, all on the BTB write data from the training register, although dgf_fetch alone meets the clock with 57.3 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - dgf_l2 is at 18,847 cells against its share of 15,000 (`make synth`): the fill buffer's answer registers (three beats for the assembled fill and three for answer jobs, and the assembled fill's last beat), its write stage and the uncached beat's register add about 4,100 cells. rtl/l2/dgf_l2.sv is still past 600 lines of logic and rtl/dcache/dgf_dcache.sv has not been split.
+- The IPC over the integer kernels is 1.01 against the target of 1.4 (`make measure`, which also prints each kernel's dispatch slots by class). Sort, hash and fsm are held by data-dependent mispredicts, which take about 80% of sort's cycles and 60% of hash's and fsm's; crc32 runs at its loop-carried chain of 8 cycles a byte, and list loses one cycle a node because oldest-first select gives the single load pipe to the node's older value load before its next-pointer load. Full issue queues in crc32 and list are a symptom of these chains, not a cause.
+- `make measure` did not run to completion on this tree, because the simulator ran about ten times slower than usual on the shared machine. Its kernel runs were made one by one instead: all four turns of crc32, sort and matmul, whose slot classes pass the sum check, so the slot table above leaves out five kernels and the IPC figure above predates this tree. The counter stops around the reads also moved the kernels' code, and their windows changed: crc32 1.12 over 16,425 cycles against 1.13 over 16,384, sort 0.64 over 55,649 against 0.65 over 55,573, and matmul 1.58 over 37,244 against 1.51 over 39,077.
+- In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had (its own gap class is not kept), so a short group that is also split counts its gap as blocked.
+- Straight-line ALU code reaches 2.97 macro-ops a cycle against four (`make measure`, straight_line). Only three pipes (ALU0, ALU1, ALU-BR) execute plain ALU micro-ops, so their queues fill and dispatch takes four, four, three and one in turn.
+- The best case from a mispredicted branch's F1 to correct-path F1 is 12 cycles, within the limit of 13, but the average is 14.7 (`make measure`, mispredict_latency). Branches whose operands were ready at dispatch average 14.6, so the wait for operands does not explain the gap.
+- The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
+- The upper address of a split access is formed in 48 bits and not range-checked, so a split access whose upper page wraps past the canonical range translates the wrapped page instead of faulting. The D bit of a page-crossing store's upper page is set before its lower half is checked, so a store whose lower half faults can leave D set on the upper page.
+- The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
+- Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- The core met the cell limit with 495,649 cells and 152 macros (`make synth`, whole core) before the slot events, which grew dgf_dispatch and dgf_rename alone by about 1,700 cells and have not been through a whole-core run; several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells), dgf_dispatch (12,280 cells, of which the slot-event logic is part) and dgf_rename (28,754 cells, over by 754 since it registers dispatch's classes of each op and the classes of its gaps).
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues missed by up to 150 ps (to the issue queues' bank-swap register) before rename registered dispatch's classes of each op, the ranks of its output stage and the valid bits; the whole core has not been synthesized again since, while dgf_dispatch alone went from -7.8 ps to 71.6 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
