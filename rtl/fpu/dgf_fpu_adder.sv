@@ -9,12 +9,14 @@ module dgf_fpu_adder #(
 
   localparam int Levels = $clog2(WIDTH);
 
-  // brent-kung carry tree. Each bit ends with the generate and propagate of every bit
+  // kogge-stone carry tree. Each bit ends with the generate and propagate of every bit
   // at and below it, so both carry-in values come from the same tree.
   always_comb begin
     logic [WIDTH-1:0] half;
     logic [WIDTH-1:0] group_generate;
     logic [WIDTH-1:0] group_propagate;
+    logic [WIDTH-1:0] next_generate;
+    logic [WIDTH-1:0] next_propagate;
     logic [WIDTH-1:0] carry_plain;
     logic [WIDTH-1:0] carry_one;
     half = a ^ b;
@@ -22,16 +24,14 @@ module dgf_fpu_adder #(
     group_propagate = half;
 
     for (int level = 0; level < Levels; level++) begin
-      for (int i = (2 << level) - 1; i < WIDTH; i += 2 << level) begin
-        group_generate[i] = group_generate[i] | (group_propagate[i] & group_generate[i-(1<<level)]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-(1<<level)];
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int i = 1 << level; i < WIDTH; i++) begin
+        next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-(1<<level)]);
+        next_propagate[i] = group_propagate[i] & group_propagate[i-(1<<level)];
       end
-    end
-    for (int level = Levels - 2; level >= 0; level--) begin
-      for (int i = (3 << level) - 1; i < WIDTH; i += 2 << level) begin
-        group_generate[i] = group_generate[i] | (group_propagate[i] & group_generate[i-(1<<level)]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-(1<<level)];
-      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
     end
 
     carry_plain = {group_generate[WIDTH-2:0], 1'b0};

@@ -207,6 +207,23 @@ module dgf_fpu_fma
   assign s1_tag = tag_cleared(in_tag, kill);
 
   logic [2*MANT_W-1:0] s2_product;
+
+  // the carry-save pair sums modulo the product width, so its carry out is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*MANT_W:0] s2_product_total;
+  logic [2*MANT_W:0] s2_product_plus_one;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dgf_fpu_adder #(
+      .WIDTH(2 * MANT_W)
+  ) u_product_sum (
+      .a           (s2_product_sum_q),
+      .b           (s2_product_carry_q),
+      .sum         (s2_product_total),
+      .sum_plus_one(s2_product_plus_one)
+  );
+
+  assign s2_product = s2_product_total[2*MANT_W-1:0];
   logic [SumW-2:0] s2_aligned;
   logic s2_sticky;
   common_t s2;
@@ -219,7 +236,6 @@ module dgf_fpu_fma
     logic dominant;
     logic far;
     logic [7:0] amount;
-    s2_product = s2_product_sum_q + s2_product_carry_q;
     dominant = s2_align_q.product_zero || s2_align_q.shift < 0;
     far = !dominant && (s2_align_q.shift[EXP_W-1:8] != '0);
     amount = dominant ? 8'd0 : s2_align_q.shift[7:0];

@@ -190,6 +190,7 @@ module dgf_fpu_fp1
   endfunction
 
   typedef struct packed {
+    logic        subtract;
     logic        sign_greater;
     logic        sign_lesser;
     fp_exp_t     exp_greater;
@@ -201,6 +202,20 @@ module dgf_fpu_fp1
     xlen_t       special_value;
     logic        invalid;
   } add_t;
+
+  // A distance of 56 or more shifts everything out, so the low six bits drive the shifter and
+  // the rest only clear its output. A negative distance clears it too.
+  function automatic logic [55:0] align(logic [MANT_W-1:0] mant, fp_exp_t distance);
+    logic far;
+    logic [5:0] amount;
+    logic [55:0] shifted;
+    logic [55:0] lost_mask;
+    far = |distance[EXP_W-1:6];
+    amount = distance[5:0];
+    shifted = far ? '0 : ({mant, 3'b0} >> amount);
+    lost_mask = far ? '1 : ~({56{1'b1}} << amount);
+    return {shifted[55:1], shifted[0] || |({mant, 3'b0} & lost_mask)};
+  endfunction
 
   add_t add;
   fp_exp_t field_double_a;
@@ -229,11 +244,8 @@ module dgf_fpu_fp1
     /* verilator lint_on UNUSEDSIGNAL */
     fp_exp_t a_minus_b;
     fp_exp_t b_minus_a;
-    fp_exp_t distance;
-    logic far;
-    logic [5:0] amount;
-    logic [55:0] aligned;
-    logic [55:0] lost_mask;
+    logic [55:0] aligned_a;
+    logic [55:0] aligned_b;
     fp_value_t bn_data;
     bn = b;
     bn.sign = b.sign ^ (ex_op == FP_SUB);
@@ -250,26 +262,26 @@ module dgf_fpu_fp1
       a_minus_b = difference_single[0];
       b_minus_a = difference_single[1];
     end
+
+    // Each operand is aligned by its own distance and the order picks one after the
+    // shifters, to keep the order select off the shift path. A subtraction takes the lesser
+    // operand inverted here, ahead of the adder.
+    add.subtract = a_data.sign != bn_data.sign;
+    aligned_a = align(a_data.mant, b_minus_a) ^ {56{add.subtract}};
+    aligned_b = align(bn_data.mant, a_minus_b) ^ {56{add.subtract}};
     if (!a_minus_b[EXP_W-1]) begin
       x = a_data;
       y = bn_data;
-      distance = a_minus_b;
+      add.lesser = aligned_b;
     end else begin
       x = bn_data;
       y = a_data;
-      distance = b_minus_a;
+      add.lesser = aligned_a;
     end
-    // a distance of 56 or more shifts everything out, so the low six bits drive the
-    // shifter and the rest only clear its output
-    far = |distance[EXP_W-1:6];
-    amount = distance[5:0];
-    aligned = far ? '0 : ({y.mant, 3'b0} >> amount);
-    lost_mask = far ? '1 : ~({56{1'b1}} << amount);
     add.sign_greater = x.sign;
     add.sign_lesser = y.sign;
     add.exp_greater = x.exp;
     add.greater = {x.mant, 3'b0};
-    add.lesser = {aligned[55:1], aligned[0] || |({y.mant, 3'b0} & lost_mask)};
     add.fmt = ex_fmt;
     add.rm = ex_rm;
     add.invalid = a.snan || bn.snan || (a.infinite && bn.infinite && a.sign != bn.sign);
@@ -358,13 +370,13 @@ module dgf_fpu_fp1
 
   // a subtraction adds the inverted lesser operand, and a borrowed result is the inverse of
   // the plain sum, so one adder serves both orders
-  assign add_subtract = add_q.sign_greater != add_q.sign_lesser;
+  assign add_subtract = add_q.subtract;
 
   dgf_fpu_adder #(
       .WIDTH(56)
   ) u_add (
       .a           (add_q.greater),
-      .b           (add_subtract ? ~add_q.lesser : add_q.lesser),
+      .b           (add_q.lesser),
       .sum         (add_plain),
       .sum_plus_one(add_plus_one)
   );
@@ -387,7 +399,7 @@ module dgf_fpu_fp1
       sign = add_q.sign_lesser;
     end
     // the zero test compares the operands rather than waiting for the sum
-    if (add_subtract) zero = add_q.greater == add_q.lesser;
+    if (add_subtract) zero = add_q.greater == ~add_q.lesser;
     else zero = (add_q.greater == '0) && (add_q.lesser == '0);
     if (zero) sign = add_subtract ? (add_q.rm == RM_RDN) : add_q.sign_greater;
     // a marker bit at the smallest exponent ends the count there, so the clamp needs no
