@@ -15,7 +15,9 @@ PNR_MACROS := \
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = $(or $(MACRO_PLACE_HALO_$(PNR_UNIT)),2 2)
+export MACRO_ROWS_HALO_X = $(or $(MACRO_ROWS_HALO_$(PNR_UNIT)),2)
+export MACRO_ROWS_HALO_Y = $(or $(MACRO_ROWS_HALO_$(PNR_UNIT)),2)
 
 # corners
 export CORNER = WC
@@ -38,12 +40,20 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # dgf_dispatch has 9,605 pins on 1,200 um2 of cells
 CORE_UTILIZATION_dgf_dispatch := 20
 
+# Units whose macros stand close together get channels between them and rows kept further off,
+# because the router leaves violations at the macros' pins and obstructions with the 2 um halo.
+MACRO_PLACE_HALO_dgf_fetch := 10 10
+MACRO_ROWS_HALO_dgf_fetch := 5
+CORE_UTILIZATION_dgf_fetch := 30
+MACRO_PLACE_HALO_dgf_lsu_storeset := 10 10
+MACRO_ROWS_HALO_dgf_lsu_storeset := 5
+
 # Hold is repaired to 10 ps above zero, to leave room for the difference between placement
-# estimates and extracted wires. The flow's own repair stops at a buffer count of a fifth of the
-# cells, which the port paths of a wide unit exceed, so hold is repaired once more after the
-# clock tree without that limit.
+# estimates and extracted wires. The repair after the clock tree runs in cts.tcl, once the port
+# delays refer to the tree.
 export HOLD_SLACK_MARGIN = 10
-export POST_CTS_TCL = $(LAYOUT_DIR)/hold.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(LAYOUT_DIR)/cts.tcl
 
 # reports
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/report.tcl

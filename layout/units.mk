@@ -6,11 +6,25 @@ PNR_UNITS := dgf_fetch dgf_icache dgf_decode dgf_rename dgf_dispatch dgf_intex d
 # the L2 at 128 KiB
 PNR_PARAMS_dgf_l2 := SETS=256
 
-# dgf_issue: the store queue (the largest of the eight), the shared read ports, and the two
-# register files, the integer one at 64 of its 144 registers
-ISSUE_PARTS := dgf_issue_queue_st dgf_issue_ports dgf_issue_regfile_int dgf_issue_regfile_fp
-PNR_TOP_dgf_issue_queue_st := dgf_issue_queue
-PNR_PARAMS_dgf_issue_queue_st := PIPE=5 DEPTH=10 SELECTS=2
+# dgf_issue: its eight issue queues, the read ports, the write-slot logic and the two register
+# files, the integer one at 64 of its 144 registers. The queues follow the parameters that
+# dgf_issue gives them (pipe, depth, selects, integer bypass ports).
+ISSUE_PARTS := dgf_issue_ports dgf_issue_slots dgf_issue_regfile_int dgf_issue_regfile_fp
+
+define issue_queue
+ISSUE_PARTS += dgf_issue_queue_$(1)
+PNR_TOP_dgf_issue_queue_$(1) := dgf_issue_queue
+PNR_PARAMS_dgf_issue_queue_$(1) := PIPE=$(2) DEPTH=$(3) SELECTS=$(4) INT_EX_PORTS=$(5)
+endef
+$(eval $(call issue_queue,alu0,0,8,1,31))
+$(eval $(call issue_queue,alu1,1,8,1,31))
+$(eval $(call issue_queue,alubr,2,8,1,31))
+$(eval $(call issue_queue,muldiv,3,8,1,31))
+$(eval $(call issue_queue,ld,4,8,1,31))
+$(eval $(call issue_queue,st,5,10,2,31))
+$(eval $(call issue_queue,fp0,6,8,1,0))
+$(eval $(call issue_queue,fp1,7,8,1,0))
+
 PNR_TOP_dgf_issue_regfile_int := dgf_issue_regfile
 PNR_PARAMS_dgf_issue_regfile_int := REGS=64
 PNR_TOP_dgf_issue_regfile_fp := dgf_issue_regfile
