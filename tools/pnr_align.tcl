@@ -1,1 +1,0 @@
-align_virtual_clocks -follow
