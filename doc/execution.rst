@@ -86,6 +86,11 @@ mispredicted branch that it depends on kills it first. A divider that is not
 granted keeps its result and asks again in the next cycle, so a late grant
 only delays the write.
 
+Because every slot of the shared integer port is reserved, at most one writer
+drives it in a cycle. The multiplier and the integer divider give zero data
+outside their write cycles and FP1's integer result is gated by its valid, so
+the port's data is the OR of the three and needs no select.
+
 .. list-table:: Divider slot signals of ``dgf_wakeup_if``
    :header-rows: 1
    :widths: 30 15 55

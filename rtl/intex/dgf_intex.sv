@@ -269,9 +269,10 @@ module dgf_intex
       wb_valid_d[AluBr]   = 1'b0;
       done_valid_d[AluBr] = 1'b0;
     end
+    // the data is picked by the register alone, so a kill gates only the valids
+    if (csr_valid_q) wb_data_d[AluBr] = csr_access.read_data;
     if (csr_valid_q && !dies(csr_uop_q.brmask, kill_mask, flush.valid)) begin
       wb_valid_d[AluBr] = csr_uop_q.pdst_valid && !csr_uop_q.pdst_fp;
-      wb_data_d[AluBr] = csr_access.read_data;
       done_valid_d[AluBr] = 1'b1;
       done_uop_d[AluBr] = csr_uop_q;
       done_uop_d[AluBr].brmask = clear_tag(csr_uop_q.brmask, clear_valid, kill_tag);
@@ -379,20 +380,19 @@ module dgf_intex
   assign mul_alive = mul_valid && !dies(mul_uop.brmask, kill_mask, flush.valid);
   assign div_alive = div_write && !dies(div_uop.brmask, kill_mask, flush.valid);
 
-  // the data is picked by the writers' own valids, so a kill gates only the valid
+  // The multiplier and divider give zero data outside their write cycles, so the data is an
+  // or of the writers, and a kill gates only the valid.
   always_comb begin
     shared_valid = wb_fp1_int.valid;
     shared_pdst  = wb_fp1_int.pdst;
-    shared_data  = wb_fp1_int.data;
+    shared_data  = mul_result | div_result | (wb_fp1_int.valid ? wb_fp1_int.data : '0);
     if (mul_valid) begin
       shared_valid = mul_alive && mul_uop.pdst_valid && !mul_uop.pdst_fp;
       shared_pdst  = mul_uop.pdst;
-      shared_data  = mul_result;
     end
     if (div_write) begin
       shared_valid = div_alive && div_uop.pdst_valid && !div_uop.pdst_fp;
       shared_pdst  = div_uop.pdst;
-      shared_data  = div_result;
     end
   end
 

@@ -42,6 +42,12 @@ module dgf_intex_alu
     return r;
   endfunction
 
+  function automatic word_t reverse_word(word_t value);
+    word_t r;
+    for (int i = 0; i < WordW; i++) r[i] = value[WordW-1-i];
+    return r;
+  endfunction
+
   function automatic xlen_t sext_word(word_t w);
     return {{WordW{w[WordW-1]}}, w};
   endfunction
@@ -53,12 +59,13 @@ module dgf_intex_alu
   xlen_t a_word_twice;
   xlen_t zeros_in;
   logic [6:0] zeros;
-  logic [6:0] funnel_amount;
-  // only the low half of the funnel is used
+  // only the low half of each funnel is used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*XLEN-1:0] funnel_out;
+  logic [2*XLEN-1:0] wide_out;
+  logic [2*WordW-1:0] word_out;
   /* verilator lint_on UNUSEDSIGNAL */
   xlen_t shifted;
+  word_t shifted_word;
 
   assign a_low_zext   = {32'd0, a[WordW-1:0]};
   assign a_word_twice = {a[WordW-1:0], a[WordW-1:0]};
@@ -100,68 +107,83 @@ module dgf_intex_alu
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // one funnel shifter serves every shift and rotate: a left shift by s is a right shift
-  // of {a, 0} by 64 - s, taken as one fixed step folded into the input and then 63 - s
+  // Two funnel shifters, one for the doubleword forms and one for the word forms, shift
+  // right by the operand's own amount. A left shift or rotate enters reversed and leaves
+  // reversed in the result select, so no op decode sits on the amount.
   typedef enum int {
-    FUNNEL_SRL,
-    FUNNEL_SRA,
-    FUNNEL_ROR,
-    FUNNEL_SRLW,
-    FUNNEL_SRAW,
-    FUNNEL_RORW,
-    FUNNEL_ROLW,
-    FUNNEL_SLL,
-    FUNNEL_ROL,
-    FUNNEL_SLLIUW,
-    FUNNELS
-  } funnel_e;
+    WIDE_SRL,
+    WIDE_SRA,
+    WIDE_ROR,
+    WIDE_SLL,
+    WIDE_ROL,
+    WIDE_SLLIUW,
+    WIDES
+  } wide_e;
 
-  logic [FUNNELS-1:0] funnel_take;
-  logic [FUNNELS-1:0][2*XLEN-1:0] funnel_choice;
-  logic shift_left;
-  logic shift_word;
+  typedef enum int {
+    WORD_SRLW,
+    WORD_SRAW,
+    WORD_RORW,
+    WORD_SLLW,
+    WORD_ROLW,
+    WORDS
+  } word_e;
+
+  logic [WIDES-1:0] wide_take;
+  logic [WIDES-1:0][2*XLEN-1:0] wide_choice;
+  logic [WORDS-1:0] word_take;
+  logic [WORDS-1:0][2*WordW-1:0] word_choice;
 
   always_comb begin
-    funnel_take = '0;
+    wide_take = '0;
+    word_take = '0;
     case (op)
-      ALU_SRA: funnel_take[FUNNEL_SRA] = 1'b1;
-      ALU_ROR: funnel_take[FUNNEL_ROR] = 1'b1;
-      ALU_SRLW: funnel_take[FUNNEL_SRLW] = 1'b1;
-      ALU_SRAW: funnel_take[FUNNEL_SRAW] = 1'b1;
-      ALU_RORW: funnel_take[FUNNEL_RORW] = 1'b1;
-      ALU_ROLW: funnel_take[FUNNEL_ROLW] = 1'b1;
-      ALU_SLL, ALU_SLLW: funnel_take[FUNNEL_SLL] = 1'b1;
-      ALU_ROL: funnel_take[FUNNEL_ROL] = 1'b1;
-      ALU_SLLIUW: funnel_take[FUNNEL_SLLIUW] = 1'b1;
-      default: funnel_take[FUNNEL_SRL] = 1'b1;
+      ALU_SRL: wide_take[WIDE_SRL] = 1'b1;
+      ALU_SRA: wide_take[WIDE_SRA] = 1'b1;
+      ALU_ROR: wide_take[WIDE_ROR] = 1'b1;
+      ALU_SLL: wide_take[WIDE_SLL] = 1'b1;
+      ALU_ROL: wide_take[WIDE_ROL] = 1'b1;
+      ALU_SLLIUW: wide_take[WIDE_SLLIUW] = 1'b1;
+      ALU_SRLW: word_take[WORD_SRLW] = 1'b1;
+      ALU_SRAW: word_take[WORD_SRAW] = 1'b1;
+      ALU_RORW: word_take[WORD_RORW] = 1'b1;
+      ALU_SLLW: word_take[WORD_SLLW] = 1'b1;
+      ALU_ROLW: word_take[WORD_ROLW] = 1'b1;
+      default: ;
     endcase
-    shift_left = op inside {ALU_SLL, ALU_SLLW, ALU_ROL, ALU_ROLW, ALU_SLLIUW};
-    shift_word = op inside {ALU_SLLW, ALU_SRLW, ALU_SRAW, ALU_ROLW, ALU_RORW};
   end
 
   always_comb begin
-    funnel_choice[FUNNEL_SRL] = {{XLEN{1'b0}}, a};
-    funnel_choice[FUNNEL_SRA] = {{XLEN{a[XLEN-1]}}, a};
-    funnel_choice[FUNNEL_ROR] = {a, a};
-    funnel_choice[FUNNEL_SRLW] = {{XLEN{1'b0}}, a_low_zext};
-    funnel_choice[FUNNEL_SRAW] = {{XLEN{a[WordW-1]}}, sext_word(a[WordW-1:0])};
-    funnel_choice[FUNNEL_RORW] = {{XLEN{1'b0}}, a_word_twice};
-    funnel_choice[FUNNEL_ROLW] = {a_word_twice, a_word_twice} >> 1;
-    funnel_choice[FUNNEL_SLL] = {a, {XLEN{1'b0}}} >> 1;
-    funnel_choice[FUNNEL_ROL] = {a, a} >> 1;
-    funnel_choice[FUNNEL_SLLIUW] = {a_low_zext, {XLEN{1'b0}}} >> 1;
+    xlen_t a_reversed;
+    xlen_t a_low_reversed;
+    word_t word_reversed;
+    a_reversed = reverse(a);
+    a_low_reversed = reverse(a_low_zext);
+    word_reversed = reverse_word(a[WordW-1:0]);
+    wide_choice[WIDE_SRL] = {{XLEN{1'b0}}, a};
+    wide_choice[WIDE_SRA] = {{XLEN{a[XLEN-1]}}, a};
+    wide_choice[WIDE_ROR] = {a, a};
+    wide_choice[WIDE_SLL] = {{XLEN{1'b0}}, a_reversed};
+    wide_choice[WIDE_ROL] = {a_reversed, a_reversed};
+    wide_choice[WIDE_SLLIUW] = {{XLEN{1'b0}}, a_low_reversed};
+    word_choice[WORD_SRLW] = {{WordW{1'b0}}, a[WordW-1:0]};
+    word_choice[WORD_SRAW] = {{WordW{a[WordW-1]}}, a[WordW-1:0]};
+    word_choice[WORD_RORW] = a_word_twice;
+    word_choice[WORD_SLLW] = {{WordW{1'b0}}, word_reversed};
+    word_choice[WORD_ROLW] = {word_reversed, word_reversed};
   end
 
-  // a left word shift by s is a right shift by 63 - s with bit 5 set
   always_comb begin
-    logic [2*XLEN-1:0] funnel_in;
-    funnel_in = '0;
-    for (int k = 0; k < FUNNELS; k++) funnel_in |= funnel_take[k] ? funnel_choice[k] : '0;
-    funnel_amount[4:0] = shift_left ? ~b[4:0] : b[4:0];
-    funnel_amount[5] = shift_word ? shift_left : (shift_left ? ~b[5] : b[5]);
-    funnel_amount[6] = 1'b0;
-    funnel_out = funnel_in >> funnel_amount;
-    shifted = funnel_out[XLEN-1:0];
+    logic [2*XLEN-1:0] wide_in;
+    logic [2*WordW-1:0] word_in;
+    wide_in = '0;
+    word_in = '0;
+    for (int k = 0; k < WIDES; k++) wide_in |= wide_take[k] ? wide_choice[k] : '0;
+    for (int k = 0; k < WORDS; k++) word_in |= word_take[k] ? word_choice[k] : '0;
+    wide_out = wide_in >> b[5:0];
+    word_out = word_in >> b[4:0];
+    shifted = wide_out[XLEN-1:0];
+    shifted_word = word_out[WordW-1:0];
   end
 
   assign sum = adder_sum;
@@ -191,7 +213,9 @@ module dgf_intex_alu
     RES_SUM,
     RES_SUM_WORD,
     RES_SHIFT,
+    RES_SHIFT_LEFT,
     RES_SHIFT_WORD,
+    RES_SHIFT_WORD_LEFT,
     RES_SLT,
     RES_SLTU,
     RES_XOR,
@@ -221,8 +245,10 @@ module dgf_intex_alu
   always_comb begin
     take = '0;
     case (op)
-      ALU_SLL, ALU_ROL, ALU_ROR, ALU_SLLIUW, ALU_SRL, ALU_SRA: take[RES_SHIFT] = 1'b1;
-      ALU_SLLW, ALU_SRLW, ALU_SRAW, ALU_ROLW, ALU_RORW: take[RES_SHIFT_WORD] = 1'b1;
+      ALU_ROR, ALU_SRL, ALU_SRA: take[RES_SHIFT] = 1'b1;
+      ALU_SLL, ALU_ROL, ALU_SLLIUW: take[RES_SHIFT_LEFT] = 1'b1;
+      ALU_SRLW, ALU_SRAW, ALU_RORW: take[RES_SHIFT_WORD] = 1'b1;
+      ALU_SLLW, ALU_ROLW: take[RES_SHIFT_WORD_LEFT] = 1'b1;
       ALU_ADDW, ALU_SUBW: take[RES_SUM_WORD] = 1'b1;
       ALU_SLT: take[RES_SLT] = 1'b1;
       ALU_SLTU: take[RES_SLTU] = 1'b1;
@@ -252,7 +278,9 @@ module dgf_intex_alu
     candidate[RES_SUM] = sum;
     candidate[RES_SUM_WORD] = sext_word(sum[WordW-1:0]);
     candidate[RES_SHIFT] = shifted;
-    candidate[RES_SHIFT_WORD] = sext_word(shifted[WordW-1:0]);
+    candidate[RES_SHIFT_LEFT] = reverse(shifted);
+    candidate[RES_SHIFT_WORD] = sext_word(shifted_word);
+    candidate[RES_SHIFT_WORD_LEFT] = sext_word(reverse_word(shifted_word));
     candidate[RES_SLT] = {63'd0, less_signed};
     candidate[RES_SLTU] = {63'd0, less_unsigned};
     candidate[RES_XOR] = a ^ b;

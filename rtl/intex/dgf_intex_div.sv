@@ -305,31 +305,62 @@ module dgf_intex_div
     if (word_q) finished = {{32{finished[31]}}, finished[31:0]};
   end
 
+  // next state, so that the write flag can be a register of its own
+  state_e state_d;
+  logic granted_d;
+  logic [2:0] timer_d;
+  logic write_q;
+
+  always_comb begin
+    state_d   = state_q;
+    granted_d = granted_q;
+    if (state_q == DIV_IDLE) begin
+      if (start && !(flush || |(uop.brmask & kill_mask))) state_d = DIV_PREP;
+      granted_d = 1'b0;
+    end else if (dies) begin
+      state_d   = DIV_IDLE;
+      granted_d = 1'b0;
+    end else begin
+      case (state_q)
+        DIV_PREP:  state_d = DIV_SETUP;
+        DIV_SETUP: state_d = DIV_ITER;
+        DIV_ITER:  if (count_q == CountW'(1)) state_d = DIV_REM;
+        DIV_REM:   state_d = DIV_FIX;
+        DIV_FIX:   state_d = DIV_DONE;
+        default:   ;
+      endcase
+      if (request && grant) granted_d = 1'b1;
+      if (write_valid) begin
+        state_d   = DIV_IDLE;
+        granted_d = 1'b0;
+      end
+    end
+    timer_d = timer_q;
+    if (request && grant) timer_d = 3'(WriteDelay);
+    else if (granted_q && timer_q != '0) timer_d = timer_q - 3'd1;
+  end
+
+  logic write_d;
+  xlen_t write_data_q;
+
+  assign write_d = granted_d && timer_d == '0 && state_d == DIV_DONE;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q   <= DIV_IDLE;
       granted_q <= 1'b0;
-    end else if (state_q == DIV_IDLE) begin
-      if (start && !(flush || |(uop.brmask & kill_mask))) state_q <= DIV_PREP;
-      granted_q <= 1'b0;
-    end else if (dies) begin
-      state_q   <= DIV_IDLE;
-      granted_q <= 1'b0;
+      write_q   <= 1'b0;
     end else begin
-      case (state_q)
-        DIV_PREP:  state_q <= DIV_SETUP;
-        DIV_SETUP: state_q <= DIV_ITER;
-        DIV_ITER:  if (count_q == CountW'(1)) state_q <= DIV_REM;
-        DIV_REM:   state_q <= DIV_FIX;
-        DIV_FIX:   state_q <= DIV_DONE;
-        default:   ;
-      endcase
-      if (request && grant) granted_q <= 1'b1;
-      if (write_valid) begin
-        state_q   <= DIV_IDLE;
-        granted_q <= 1'b0;
-      end
+      state_q   <= state_d;
+      granted_q <= granted_d;
+      write_q   <= write_d;
     end
+  end
+
+  // The result is zero outside its write cycle, so that the shared port ors its writers'
+  // data with no select behind this flag.
+  always_ff @(posedge clk) begin
+    write_data_q <= write_d ? (state_q == DIV_FIX ? finished : result_q) : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -381,8 +412,7 @@ module dgf_intex_div
     endcase
     if (state_q == DIV_IDLE) uop_q.brmask <= clear_tag(uop.brmask, clear_valid, clear_tag_in);
     else uop_q.brmask <= clear_tag(uop_q.brmask, clear_valid, clear_tag_in);
-    if (request && grant) timer_q <= 3'(WriteDelay);
-    else if (granted_q && timer_q != '0) timer_q <= timer_q - 3'd1;
+    timer_q <= timer_d;
   end
 
   assign busy = state_q != DIV_IDLE;
@@ -390,8 +420,8 @@ module dgf_intex_div
       state_q == DIV_REM || state_q == DIV_FIX || state_q == DIV_DONE);
   assign request_pdst = uop_q.pdst;
   // a kill in the write cycle is applied by the caller, keeping it off the result path
-  assign write_valid = granted_q && timer_q == '0 && state_q == DIV_DONE;
+  assign write_valid = write_q;
   assign write_uop = uop_q;
-  assign write_data = result_q;
+  assign write_data = write_data_q;
 
 endmodule

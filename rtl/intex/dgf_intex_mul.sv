@@ -28,6 +28,8 @@ module dgf_intex_mul
   localparam int Halves = 2;
   localparam int PerHalf = ChunksB / Halves;
   localparam int HalfW = ChunkA + ChunkB * PerHalf;
+  // 4-bit chunks in the stage-1 adders, whose carry chain follows the operand bypass
+  localparam int ProductChunks = 6;
 
   typedef logic [ChunkA+ChunkB-1:0] product_t;
   typedef logic [HalfW-1:0] half_t;
@@ -99,7 +101,7 @@ module dgf_intex_mul
       /* verilator lint_off PINCONNECTEMPTY */
       dgf_intex_adder #(
           .WIDTH (ChunkA + ChunkB),
-          .CHUNKS(3)
+          .CHUNKS(ProductChunks)
       ) u_product (
           .a        (reduced.sum_word),
           .b        (reduced.carry_word),
@@ -209,8 +211,9 @@ module dgf_intex_mul
     endcase
   end
 
+  // the result is zero when no product leaves, for the shared port's or of its writers
   always_ff @(posedge clk) begin
-    result <= picked;
+    result <= valid2_q ? picked : '0;
     result_uop <= uop2_q;
     result_uop.brmask <= clear_tag(uop2_q.brmask, clear_valid, clear_tag_in);
   end
