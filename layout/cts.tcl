@@ -5,10 +5,12 @@
 # passed over, because the tree may reach their clock pins at another depth than the flip-flops
 # that the ports of a neighbour meet.
 proc move_ports_to_tree {sdc_file} {
+  set block [ord::get_db_block]
   set soonest ""
   set latest ""
   foreach pin [all_registers -clock clk -clock_pins] {
-    if {[get_property [get_property $pin instance] is_macro]} {
+    set instance [$block findInst [get_full_name [get_property $pin instance]]]
+    if {[[$instance getMaster] isBlock]} {
       continue
     }
     set early [get_property $pin arrival_min_rise]
