@@ -113,8 +113,8 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 27,654 | 11 | 28,000 | 187.4 |
 | dgf_dispatch | 11,667 | 0 | 10,000 | -7.8 |
 | dgf_issue (queues and register files) | 162,338 | 0 | 140,000 | 48.7 |
-| dgf_intex | 36,170 | 0 | 40,000 | -217.6 |
-| dgf_fpu | 28,368 | 0 | 45,000 | -144.0 |
+| dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
+| dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
 | dgf_lsu | 104,633 | 4 | 45,000 | -282.3 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,493 | 12 | 25,000 | 88.8 |
@@ -149,7 +149,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass); dgf_intex, by 83.2 ps into the ALU write-back registers behind the op decode and the shift amount, which fan out to every bit without buffers, and by less in the integer divider's iteration and the multiplier's first stage, although the synthesis tool's layout estimate meets its clock with 12 ps to spare; dgf_fpu, by 137.8 ps in fma's output stage, fp1's add normalization and the FP divider's iteration, with the estimate meeting by 2 ps. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
