@@ -41,11 +41,14 @@ Setting                    Value
 =========================  ===================================================
 Clock                      2.5 ns, from ``syn/constraints.sdc``
 Corners                    WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C)
-Core utilization           40% (dgf_dispatch 20%), aspect ratio 1
+Core utilization           40% (dgf_dispatch 20%, dgf_fetch 30%), aspect
+                           ratio 1
 Placement density          0.60
 Pins                       every track of M4 and M6 (left and right) and of M5
                            and M7 (top and bottom)
-Macro halo                 2 um, macros placed by the flow's macro placer
+Macro halo                 2 um (dgf_fetch and dgf_lsu_storeset 10 um, with
+                           rows kept 5 um off), macros placed by the flow's
+                           macro placer
 Hold repair margin         10 ps before routing, 5 ps on extracted wires
 =========================  ===================================================
 
@@ -56,31 +59,54 @@ one timing view that both corners use. dgf_dispatch has 9,605 pins on about
 Port timing
 -----------
 
-Every input and output port has a maximum and a minimum delay against
-``clk_ports``, a virtual copy of ``clk`` with the same period and uncertainty.
-In synthesis both clocks are ideal and the virtual clock changes nothing. In
-layout the router gives ``clk_ports`` the latency of the clock tree from the
-first stage on: launch at a port takes the earliest arrival of the clock at a
-register, and capture at a port takes the latest. This stands for a
-neighbouring unit whose registers sit behind a tree like this one.
+Every input and output port has a maximum and a minimum delay from
+``syn/constraints.sdc``. Synthesis times them against ``clk_ports``, a
+virtual copy of ``clk`` with the same period and uncertainty, and both clocks
+are ideal there. Once the clock tree is built, ``layout/cts.tcl`` moves every
+port delay onto ``clk`` at the clock pin of one of the unit's own flip-flops
+(``-reference_pin``), with the same value. RAM macros are not taken as
+references. Each corner then counts a port from
+the arrival of its own tree at that register, which stands for a neighbouring
+unit whose registers sit behind a tree like this one.
 
-Note that this latency is one value for both corners, and the late value is
-taken at the slow corner. At BC the outputs are therefore captured later than
-the fast tree reaches the registers (by 160 ps in dgf_icache and 290 ps in
-dgf_l2), so output hold at BC is pessimistic and is met by hold buffers. The
-cell counts of the results include these buffers.
+=====================  =====================================================
+Delay                  Reference register
+=====================  =====================================================
+Input, maximum         the flip-flop that the tree reaches last
+Input, minimum         the flip-flop that the tree reaches first
+Output, maximum        the flip-flop that the tree reaches first
+Output, minimum        the flip-flop that the tree reaches last
+=====================  =====================================================
+
+The flow's own repair after the clock tree is skipped
+(``SKIP_CTS_REPAIR_TIMING``) and ``layout/cts.tcl`` runs it after the move,
+so that no hold buffer is placed for a latency that one corner lacks. A unit
+without flip-flops on ``clk`` keeps its delays on ``clk_ports``.
 
 Reduced sizes
 -------------
 
 dgf_l2 is laid out with 256 sets (128 KiB). dgf_issue (165,664 cells) and
-dgf_lsu (101,214 cells) are over 40,000 cells and are laid out by their parts:
+dgf_lsu (101,214 cells) are over 40,000 cells and are laid out by their parts,
+each named after the module that is its top. ``layout/units.mk`` lists them,
+and a part of a module that is split later is added there by its new top.
 
 ========================  ===================  ==============================
 Part                      Top                  Parameters
 ========================  ===================  ==============================
+dgf_issue_queue_alu0      dgf_issue_queue      PIPE=0 DEPTH=8 SELECTS=1
+                                               INT_EX_PORTS=31
+dgf_issue_queue_alu1      dgf_issue_queue      PIPE=1, otherwise as alu0
+dgf_issue_queue_alubr     dgf_issue_queue      PIPE=2, otherwise as alu0
+dgf_issue_queue_muldiv    dgf_issue_queue      PIPE=3, otherwise as alu0
+dgf_issue_queue_ld        dgf_issue_queue      PIPE=4, otherwise as alu0
 dgf_issue_queue_st        dgf_issue_queue      PIPE=5 DEPTH=10 SELECTS=2
+                                               INT_EX_PORTS=31
+dgf_issue_queue_fp0       dgf_issue_queue      PIPE=6 DEPTH=8 SELECTS=1
+                                               INT_EX_PORTS=0
+dgf_issue_queue_fp1       dgf_issue_queue      PIPE=7, otherwise as fp0
 dgf_issue_ports           dgf_issue_ports      defaults
+dgf_issue_slots           dgf_issue_slots      defaults
 dgf_issue_regfile_int     dgf_issue_regfile    REGS=64 (of 144)
 dgf_issue_regfile_fp      dgf_issue_regfile    REGS=96 READS=6 WRITES=3
                                                ZERO_REG=0
@@ -91,9 +117,11 @@ dgf_lsu_load              dgf_lsu_load         none
 dgf_lsu_dtlb              dgf_tlb              ENTRIES=32 PORTS=2 MISSES=2
 ========================  ===================  ==============================
 
-The other seven issue queues, the operand selection of ``dgf_issue_read``, the
-stage registers of dgf_issue itself and the logic of the dgf_lsu top are not
-laid out.
+The queues take the parameters that dgf_issue gives them. Three pieces are
+not laid out, because none has a size parameter and the flow takes a
+netlist whole: the operand selection of dgf_issue_read, which holds both
+register files at full size (about 100,000 cells), the stage logic of the
+dgf_issue top and the logic of the dgf_lsu top.
 
 Checks
 ------
@@ -131,10 +159,13 @@ failed_stage           stage the flow stopped in, or none
 Results
 -------
 
-The table gives the runs of ``make pnr`` on this release, one unit at a
-time with four threads on a shared machine. Slacks are in picoseconds, and
-the runtime covers synthesis and layout. Synthesized cells exclude macros, and
-laid-out cells include the hold and repair buffers.
+The first table gives the last full set of runs of ``make pnr``, one unit at
+a time with four threads on a shared machine. These runs timed the ports
+against one latency of the virtual clock for both corners, before the port
+delays referred to the tree, and they predate this tree's RTL changes to
+several units. Slacks are in picoseconds, and the runtime covers synthesis
+and layout. Synthesized cells exclude macros, and laid-out cells include the
+hold and repair buffers.
 
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
@@ -163,10 +194,29 @@ dgf_lsu_dtlb                12,269    15,585       0     47.5     0      96.3   
 
 dgf_fetch stops in the final report, because detailed routing leaves about
 2,100 violations at fixed shapes beside its 20 macros (pins, straps and
-obstructions) and extraction refuses the shorts among them. dgf_rename meets
-hold between registers at BC (9.0 ps) but misses it by 124.4 ps on port paths,
-where output hold at BC carries the slow corner's port latency and the hold
-buffers would take setup slack that the outputs lack at WC.
+obstructions) and extraction refuses the shorts among them. dgf_rename missed
+hold at BC by 124.4 ps on port paths, where output hold carried the slow
+corner's port latency.
 
-dgf_lsu_storeset, with four macros, is routed with 405 violations left by
-the router.
+The second table gives the units laid out again with the port delays on the
+tree, on this tree's RTL, with one or two threads on a machine loaded far
+beyond its cores, so the runtimes say little.
+
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+dgf_rename                  27,567    44,786      11     52.9     0     366.8      7.6     942.4     27.7      2575    pass
+dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
+=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+
+dgf_rename now meets hold at both corners with 17,219 cells added by repair,
+against 35,944 before.
+
+dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
+510 violations, 494 are on M4 (252 spacing, 150 shorts, 104 end-of-line
+keep-outs), all at the left edges of the two fakeregfile_128x64 macros that
+the macro placer put in the left column. Their pins face the die's left edge
+across the 10 um channel that also carries that edge's M4 port pins, while
+the two macros further in route clean. The channel, or the orientation of
+that column, needs changing rather than the halo. dgf_fetch has the same
+macro and was not laid out again.

@@ -613,7 +613,10 @@ parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
-it. Both checks were also run once on a netlist with a planted fault, and
+it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
+netlists were proved again (838 s and 367 s), and ``make gls`` passed again
+with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
+macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
