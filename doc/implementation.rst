@@ -206,6 +206,8 @@ beyond its cores, so the runtimes say little.
 Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_rename                  27,567    44,786      11     52.9     0     366.8      7.6     942.4     27.7      2575    pass
+dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
+dgf_issue_slots                 61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
@@ -213,10 +215,12 @@ dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
-510 violations, 494 are on M4 (252 spacing, 150 shorts, 104 end-of-line
-keep-outs), all at the left edges of the two fakeregfile_128x64 macros that
-the macro placer put in the left column. Their pins face the die's left edge
-across the 10 um channel that also carries that edge's M4 port pins, while
-the two macros further in route clean. The channel, or the orientation of
-that column, needs changing rather than the halo. dgf_fetch has the same
-macro and was not laid out again.
+510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104
+end-of-line keep-outs), all at the left edges of the two fakeregfile_128x64
+macros that the macro placer put in the left column, where the router reaches
+each M4 pin by a via to M5 in one column over the pins, and the M4 wires come
+too close to the macro's own supply pins. The two macros further in route
+clean. A trial run with the left and right port pins moved off M4 gave 512
+violations at the same places, so the cause lies at these macros' pins and
+not in the channel's ports. dgf_fetch has the same macro and was not laid out
+again.
