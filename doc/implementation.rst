@@ -65,12 +65,12 @@ virtual copy of ``clk`` with the same period and uncertainty, and both clocks
 are ideal there. Once the clock tree is built, ``layout/cts.tcl`` moves every
 port delay onto ``clk`` at the clock pin of one of the unit's own flip-flops
 (``-reference_pin``), with the same value. RAM macros are not taken as
-references. Each corner then counts a port from
-the arrival of its own tree at that register, which stands for a neighbouring
-unit whose registers sit behind a tree like this one.
+references. Each corner then counts a port from the arrival of its own tree
+at that flip-flop, which stands for a neighbouring unit whose registers sit
+behind a tree like this one.
 
 =====================  =====================================================
-Delay                  Reference register
+Delay                  Reference
 =====================  =====================================================
 Input, maximum         the flip-flop that the tree reaches last
 Input, minimum         the flip-flop that the tree reaches first
