@@ -153,7 +153,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` has not been run in full since the ports were timed against the clock tree at each corner. Of the units run again, dgf_rename now meets hold at BC with 17,219 cells of repair, against 35,944 before, and dgf_lsu_storeset still fails with 510 router DRC violations, 494 of them at the pins of the two fakeregfile_128x64 macros in the left column, where the router reaches each M4 pin by a via to M5 in one column over the pins; a 10 um halo did not clear them, nor did moving the side port pins off M4 in a trial run. dgf_fetch, with the same macro and its earlier 2,100 violations, was not run again. The other units of the earlier run kept their hold buffers for the slow corner's port latency at BC (dgf_l2 13,476 cells laid out as 39,570). Four of the eight issue-queue configurations (alu1, alubr, ld, fp1) are in the unit list but not yet run on this tree, and three pieces are not laid out at all: the operand selection of dgf_issue_read (which holds both register files at full size), the stage logic of the dgf_issue top and the logic of the dgf_lsu top.
+- `make pnr` has not been run in full since the ports were timed against the clock tree at each corner. Of the units run again, dgf_rename now meets hold at BC with 17,219 cells of repair, against 35,944 before, and dgf_lsu_storeset still fails with 510 router DRC violations, 494 of them at the pins of the two fakeregfile_128x64 macros in the left column, where the router reaches each M4 pin by a via to M5 in one column over the pins; a 10 um halo did not clear them, nor did moving the side port pins off M4 in a trial run. dgf_fetch, with the same macro and its earlier 2,100 violations, was not run again. The other units of the earlier run kept their hold buffers for the slow corner's port latency at BC (dgf_l2 13,476 cells laid out as 39,570). Four of the eight issue-queue configurations (alu1, alubr, ld, fp1) are in the unit list but not yet laid out, and the st queue only with the earlier port timing (9,881 cells laid out as 14,736, passing), and three pieces are not laid out at all: the operand selection of dgf_issue_read (which holds both register files at full size), the stage logic of the dgf_issue top and the logic of the dgf_lsu top.
 - `make equiv` gave no answer for dgf_intex's routed netlist within 1,380 s on the RTL before this tree's changes, and the proof module by module was not set up, as the routed netlist is flat; the routed parts of dgf_issue and dgf_lsu were not proved. The whole core is proved unit by unit, not as one block.
 - `make pnr` and `make equiv` were last run in full on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
