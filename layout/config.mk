@@ -41,7 +41,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 CORE_UTILIZATION_dgf_dispatch := 20
 
 # Units whose macros stand close together get channels between them and rows kept further off,
-# because the router leaves violations at the macros' pins and obstructions with the 2 um halo.
+# for the router's access to the macros' pins. The store-set predictor still has violations at
+# the pins of its left column of macros with this halo.
 MACRO_PLACE_HALO_dgf_fetch := 10 10
 MACRO_ROWS_HALO_dgf_fetch := 5
 CORE_UTILIZATION_dgf_fetch := 30
