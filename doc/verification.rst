@@ -607,14 +607,16 @@ The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
 netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
 proof but those of dgf_decode took the reference's unknown values as
-don't-care. The proof of dgf_intex's routed netlist was still searching
-after 1,380 s and was stopped, so it has no result, and the routed layout
-parts of dgf_issue and dgf_lsu were not checked.
+don't-care. The proof of dgf_intex's routed netlist on the RTL before its
+timing changes was still searching after 1,380 s and was stopped. The routed
+layout parts of dgf_issue and dgf_lsu were not checked.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
 it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
-netlists were proved again (838 s and 367 s), and ``make gls`` passed again
+netlists were proved again (838 s and 367 s, the times in the table), and
+so was dgf_intex's routed netlist from the layout of this tree (148 s,
+with a wall budget of 900 s), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
@@ -655,11 +657,11 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_intex
      - synthesized
-     - 65
+     - 838
      - equivalent
    * - dgf_fpu
      - synthesized
-     - 67
+     - 367
      - equivalent
    * - dgf_lsu
      - synthesized
@@ -704,6 +706,10 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_dispatch
      - routed
      - 16
+     - equivalent
+   * - dgf_intex
+     - routed
+     - 148
      - equivalent
    * - dgf_fpu
      - routed
