@@ -210,7 +210,9 @@ dgf_intex                   36,892    43,273       0     45.2     0     324.9   
 dgf_issue_queue_alu0         6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
 dgf_issue_queue_alu1         6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
 dgf_issue_queue_muldiv       5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
+dgf_issue_queue_ld           4,506     6,152       0     48.9     0     704.6      9.3    1080.9     51.2       152    pass
 dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
+dgf_issue_queue_fp1          4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
 dgf_issue_slots                 61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======

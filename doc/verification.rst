@@ -615,8 +615,9 @@ layout parts of dgf_issue and dgf_lsu were not checked.
 runs the macros saw unknown controls at 188 edges in reset and none after
 it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
 netlists were proved again (838 s and 367 s, the times in the table), and
-so was dgf_intex's routed netlist from the layout of this tree (148 s,
-with a wall budget of 900 s), and ``make gls`` passed again
+so were the routed netlists of this tree's layouts of dgf_intex (148 s,
+with a wall budget of 900 s), dgf_rename, dgf_issue_slots and four issue
+queues (600 s budgets), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
@@ -701,7 +702,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_rename
      - routed
-     - 65
+     - 37
      - equivalent
    * - dgf_dispatch
      - routed
@@ -710,6 +711,26 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_intex
      - routed
      - 148
+     - equivalent
+   * - dgf_issue_slots
+     - routed
+     - 3
+     - equivalent
+   * - dgf_issue_queue_alu0
+     - routed
+     - 20
+     - equivalent
+   * - dgf_issue_queue_alu1
+     - routed
+     - 13
+     - equivalent
+   * - dgf_issue_queue_muldiv
+     - routed
+     - 9
+     - equivalent
+   * - dgf_issue_queue_fp0
+     - routed
+     - 20
      - equivalent
    * - dgf_fpu
      - routed
