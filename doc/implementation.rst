@@ -209,6 +209,7 @@ dgf_rename                  27,567    44,786      11     52.9     0     366.8   
 dgf_intex                   36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
 dgf_issue_queue_alu0         6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
 dgf_issue_queue_alu1         6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
+dgf_issue_queue_alubr        8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
 dgf_issue_queue_muldiv       5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
 dgf_issue_queue_ld           4,506     6,152       0     48.9     0     704.6      9.3    1080.9     51.2       152    pass
 dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass

@@ -616,8 +616,8 @@ runs the macros saw unknown controls at 188 edges in reset and none after
 it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
 netlists were proved again (838 s and 367 s, the times in the table), and
 so were the routed netlists of this tree's layouts of dgf_intex (148 s,
-with a wall budget of 900 s), dgf_rename, dgf_issue_slots and four issue
-queues (600 s budgets), and ``make gls`` passed again
+with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
+queues (budgets of 300 s and 600 s), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
@@ -728,9 +728,21 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 9
      - equivalent
+   * - dgf_issue_queue_alubr
+     - routed
+     - 17
+     - equivalent
+   * - dgf_issue_queue_ld
+     - routed
+     - 18
+     - equivalent
    * - dgf_issue_queue_fp0
      - routed
      - 20
+     - equivalent
+   * - dgf_issue_queue_fp1
+     - routed
+     - 8
      - equivalent
    * - dgf_fpu
      - routed

@@ -95,8 +95,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.4%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.5%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | last full run, before the ports were timed against the tree: 17 of 20 units and parts passed, and dgf_fetch (router DRC), dgf_lsu_storeset (router DRC) and dgf_rename (hold at BC) failed. Run again on this tree: dgf_rename (hold at BC 7.6 ps, 27,567 cells laid out as 44,786), dgf_intex (36,892 laid out as 43,273), six issue queues and dgf_issue_slots pass, dgf_lsu_storeset fails with 510 router DRC violations; the other 18 of the 28 units and parts were not run again | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units (dgf_intex and dgf_fpu proved again on this tree); the routed netlists of 11 units, of them dgf_intex's and dgf_rename's on this tree, and of dgf_issue_slots and five issue queues; the other routed parts of dgf_issue and those of dgf_lsu not run | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | last full run, before the ports were timed against the tree: 17 of 20 units and parts passed, and dgf_fetch (router DRC), dgf_lsu_storeset (router DRC) and dgf_rename (hold at BC) failed. Run again on this tree: dgf_rename (hold at BC 7.6 ps, 27,567 cells laid out as 44,786), dgf_intex (36,892 laid out as 43,273), seven issue queues and dgf_issue_slots pass, dgf_lsu_storeset fails with 510 router DRC violations; the other 17 of the 28 units and parts were not run again | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units (dgf_intex and dgf_fpu proved again on this tree); the routed netlists of 11 units, of them dgf_intex's and dgf_rename's on this tree, and of dgf_issue_slots and seven issue queues; the other routed parts of dgf_issue and those of dgf_lsu not run | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles, on this tree) and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
 Apart from the runs named as on this tree, the layout, equivalence and gate-level figures were taken on the units' RTL as it stood before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob. `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's result.
@@ -153,8 +153,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` has not been run in full since the ports were timed against the clock tree at each corner. Of the units run again, dgf_rename now meets hold at BC with 17,219 cells of repair, against 35,944 before, and dgf_lsu_storeset still fails with 510 router DRC violations, 494 of them at the pins of the two fakeregfile_128x64 macros in the left column, where the router reaches each M4 pin by a via to M5 in one column over the pins; a 10 um halo did not clear them, nor did moving the side port pins off M4 in a trial run. dgf_fetch, with the same macro and its earlier 2,100 violations, was not run again. The other units of the earlier run kept their hold buffers for the slow corner's port latency at BC (dgf_l2 13,476 cells laid out as 39,570). The alubr issue queue is in the unit list but not yet laid out, and the st queue only with the earlier port timing (9,881 cells laid out as 14,736, passing), and three pieces are not laid out at all: the operand selection of dgf_issue_read (which holds both register files at full size), the stage logic of the dgf_issue top and the logic of the dgf_lsu top.
-- `make equiv` has not proved the routed register files, read ports and alubr and st queues of dgf_issue, nor the routed parts of dgf_lsu. The whole core is proved unit by unit, not as one block.
+- `make pnr` has not been run in full since the ports were timed against the clock tree at each corner. Of the units run again, dgf_rename now meets hold at BC with 17,219 cells of repair, against 35,944 before, and dgf_lsu_storeset still fails with 510 router DRC violations, 494 of them at the pins of the two fakeregfile_128x64 macros in the left column, where the router reaches each M4 pin by a via to M5 in one column over the pins; a 10 um halo did not clear them, nor did moving the side port pins off M4 in a trial run. dgf_fetch, with the same macro and its earlier 2,100 violations, was not run again. The other units of the earlier run kept their hold buffers for the slow corner's port latency at BC (dgf_l2 13,476 cells laid out as 39,570). The st issue queue was laid out only with the earlier port timing (9,881 cells laid out as 14,736, passing), and three pieces are not laid out at all: the operand selection of dgf_issue_read (which holds both register files at full size), the stage logic of the dgf_issue top and the logic of the dgf_lsu top.
+- `make equiv` has not proved the routed register files, read ports and st queue of dgf_issue, nor the routed parts of dgf_lsu. The whole core is proved unit by unit, not as one block.
 - `make pnr` and `make equiv` were last run in full on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for, programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
