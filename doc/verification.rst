@@ -608,8 +608,9 @@ shared machine. Every synthesized unit was proved, and so were the routed
 netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
 proof but those of dgf_decode took the reference's unknown values as
 don't-care. The proof of dgf_intex's routed netlist on the RTL before its
-timing changes was still searching after 1,380 s and was stopped. The routed
-layout parts of dgf_issue and dgf_lsu were not checked.
+timing changes was still searching after 1,380 s and was stopped. Of the
+routed layout parts of dgf_issue, the register files, the read ports and the
+st queue were not checked, nor were those of dgf_lsu.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
