@@ -645,13 +645,20 @@ The last runs gave the results below, each on two threads or one of a
 shared machine. Every synthesized unit was proved, and so were the routed
 netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
 proof but those of dgf_decode took the reference's unknown values as
-don't-care. The proof of dgf_intex's routed netlist was still searching
-after 1,380 s and was stopped, so it has no result, and the routed layout
-parts of dgf_issue and dgf_lsu were not checked.
+don't-care. The proof of dgf_intex's routed netlist on the RTL before its
+timing changes was still searching after 1,380 s and was stopped. Of the
+routed layout parts of dgf_issue, the register files, the read ports and the
+st queue were not checked, nor were those of dgf_lsu.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
-it. Both checks were also run once on a netlist with a planted fault, and
+it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
+netlists were proved again (838 s and 367 s, the times in the table), and
+so were the routed netlists of this tree's layouts of dgf_intex (148 s,
+with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
+queues (budgets of 300 s and 600 s), and ``make gls`` passed again
+with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
+macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -690,11 +697,11 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_intex
      - synthesized
-     - 65
+     - 838
      - equivalent
    * - dgf_fpu
      - synthesized
-     - 67
+     - 367
      - equivalent
    * - dgf_lsu
      - synthesized
@@ -734,11 +741,47 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_rename
      - routed
-     - 65
+     - 37
      - equivalent
    * - dgf_dispatch
      - routed
      - 16
+     - equivalent
+   * - dgf_intex
+     - routed
+     - 148
+     - equivalent
+   * - dgf_issue_slots
+     - routed
+     - 3
+     - equivalent
+   * - dgf_issue_queue_alu0
+     - routed
+     - 20
+     - equivalent
+   * - dgf_issue_queue_alu1
+     - routed
+     - 13
+     - equivalent
+   * - dgf_issue_queue_muldiv
+     - routed
+     - 9
+     - equivalent
+   * - dgf_issue_queue_alubr
+     - routed
+     - 17
+     - equivalent
+   * - dgf_issue_queue_ld
+     - routed
+     - 18
+     - equivalent
+   * - dgf_issue_queue_fp0
+     - routed
+     - 20
+     - equivalent
+   * - dgf_issue_queue_fp1
+     - routed
+     - 8
      - equivalent
    * - dgf_fpu
      - routed

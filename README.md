@@ -100,11 +100,11 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.4%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.5%), 24 of 24 cover points, one excluded with its reason (the master holding the AXI write response, which the L2 never does) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | 17 of 20 units and parts routed with no DRC violation and no negative setup or hold slack; dgf_fetch (router DRC), dgf_lsu_storeset (router DRC) and dgf_rename (hold at BC) fail, listed below | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units; the routed netlists of 10 units; dgf_intex's routed netlist without an answer; the routed parts of dgf_issue and dgf_lsu not run | every routed netlist | `make equiv` |
-| Gate-level test of the synthesized core from unknown values | passes on ecall (3,549 cycles) and div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
+| Layout, unit by unit, 2.5 ns at WC and BC | last full run, before the ports were timed against the tree: 17 of 20 units and parts passed, and dgf_fetch (router DRC), dgf_lsu_storeset (router DRC) and dgf_rename (hold at BC) failed. Run again on this tree: dgf_rename (hold at BC 7.6 ps, 27,567 cells laid out as 44,786), dgf_intex (36,892 laid out as 43,273), seven issue queues and dgf_issue_slots pass, dgf_lsu_storeset fails with 510 router DRC violations; the other 17 of the 28 units and parts were not run again | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units (dgf_intex and dgf_fpu proved again on this tree); the routed netlists of 11 units, of them dgf_intex's and dgf_rename's on this tree, and of dgf_issue_slots and seven issue queues; the other routed parts of dgf_issue and those of dgf_lsu not run | every routed netlist | `make equiv` |
+| Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles, on this tree) and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
-The layout, equivalence and gate-level figures were taken on the units' RTL as it stood before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, so they do not yet cover those changes. `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's result.
+Apart from the runs named as on this tree, the layout, equivalence and gate-level figures were taken on the units' RTL as it stood before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob. `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's result.
 
 ### Dispatch slots by kernel
 
@@ -137,6 +137,9 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_intex | 36,170 | 0 | 40,000 | -217.6 |
 | dgf_fpu | 28,368 | 0 | 45,000 | -144.0 |
 | dgf_lsu | 107,480 | 4 | 45,000 | -147.7 |
+| dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
+| dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
+| dgf_lsu | 104,633 | 4 | 45,000 | -282.3 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
@@ -184,12 +187,14 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core met the cell limit with 495,649 cells and 152 macros (`make synth`, whole core) before the slot events, which grew dgf_dispatch and dgf_rename alone by about 1,700 cells and have not been through a whole-core run; several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells), dgf_dispatch (12,280 cells, of which the slot-event logic is part) and dgf_rename (28,754 cells, over by 754 since it registers dispatch's classes of each op and the classes of its gaps).
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues missed by up to 150 ps (to the issue queues' bank-swap register) before rename registered dispatch's classes of each op, the ranks of its output stage and the valid bits; the whole core has not been synthesized again since, while dgf_dispatch alone went from -7.8 ps to 71.6 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 51,000), dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass); dgf_intex, by 83.2 ps into the ALU write-back registers behind the op decode and the shift amount, which fan out to every bit without buffers, and by less in the integer divider's iteration and the multiplier's first stage, although the synthesis tool's layout estimate meets its clock with 12 ps to spare; dgf_fpu, by 137.8 ps in fma's output stage, fp1's add normalization and the FP divider's iteration, with the estimate meeting by 2 ps. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` fails on three of its twenty units and parts: dgf_fetch ends detailed routing with about 2,100 DRC violations at fixed shapes beside its 20 macros, which needs floorplan room around the macros; dgf_lsu_storeset is routed with 405 DRC violations; dgf_rename misses hold at BC by 124.4 ps on port paths. The ports' virtual clock takes one latency, from the slow corner, so output hold at BC is pessimistic by 160 to 290 ps and is met by hold buffers, which roughly double the cells of several units (dgf_l2 13,476 to 39,570, dgf_rename 28,418 to 64,362). Of dgf_issue, seven issue queues, the operand selection and the stage logic are not laid out, nor the dgf_lsu top.
-- `make equiv` gave no answer for dgf_intex's routed netlist within 1,380 s, and the routed parts of dgf_issue and dgf_lsu were not proved. The whole core is proved unit by unit, not as one block.
-- `make pnr`, `make equiv` and `make gls` were last run on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes; they have not been run on this tree.
+- `make pnr` has not been run in full since the ports were timed against the clock tree at each corner. Of the units run again, dgf_rename now meets hold at BC with 17,219 cells of repair, against 35,944 before, and dgf_lsu_storeset still fails with 510 router DRC violations, 494 of them at the pins of the two fakeregfile_128x64 macros in the left column, where the router reaches each M4 pin by a via to M5 in one column over the pins; a 10 um halo did not clear them, nor did moving the side port pins off M4 in a trial run. dgf_fetch, with the same macro and its earlier 2,100 violations, was not run again. The other units of the earlier run kept their hold buffers for the slow corner's port latency at BC (dgf_l2 13,476 cells laid out as 39,570). The st issue queue was laid out only with the earlier port timing (9,881 cells laid out as 14,736, passing), and three pieces are not laid out at all: the operand selection of dgf_issue_read (which holds both register files at full size), the stage logic of the dgf_issue top and the logic of the dgf_lsu top.
+- `make equiv` has not proved the routed register files, read ports and st queue of dgf_issue, nor the routed parts of dgf_lsu. The whole core is proved unit by unit, not as one block.
+- `make pnr` and `make equiv` were last run in full on the units' RTL before this tree's changes to dgf_lsu, dgf_fetch, dgf_issue, dgf_decode, dgf_rename, dgf_fpu, dgf_intex and dgf_rob, because they ran beside those changes.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
