@@ -106,7 +106,7 @@ module dgf_decode
       .pred_target       (predict.pred_target),
       .advance           (d1_advance),
       .hold              (redirect_pending || kill),
-      .clear             (kill || redirect_pending),
+      .clear             (kill || (redirect && d2_advance)),
       .slots             (d1_slots),
       .packet_pc         (d1_packet_pc),
       .packet_target     (d1_packet_target),
@@ -601,8 +601,6 @@ module dgf_decode
   assign d2_advance  = !kill && (!d2_valid || output_free);
   // d1 moves on whatever d2 decides; a redirect found in d2 drops the new group with the buffer
   assign d1_advance  = !kill && !redirect_pending && d2_advance;
-  // The fetch buffer is cleared a cycle after a D2 redirect, from redirect_pending, which holds
-  // it meanwhile. That keeps the redirect compare off the buffer's present bits.
 
   // output register
   always_ff @(posedge clk) begin
@@ -668,9 +666,7 @@ module dgf_decode
   assign predict.release_valid = out_release && output_free && !kill;
 
   always_ff @(posedge clk) begin
-    // loaded while D2 holds a group, stalled or not, because fetch reads these only with the
-    // pulse of redirect_valid and D2 is empty in that cycle
-    if (d2_valid) begin
+    if (d2_valid && d2_advance) begin
       predict.redirect_pc    <= redirect_pc;
       predict.redirect_ftq   <= redirect_ftq;
       predict.redirect_taken <= redirect_taken;

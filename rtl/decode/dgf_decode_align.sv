@@ -57,25 +57,26 @@ module dgf_decode_align
     logic                       has_branch;
   } payload_t;
 
-  // Fetch buffer of three packets in a ring whose one-hot head is the place of the oldest. The
-  // present bits are kept oldest first. The pick reads the two oldest packets.
+  // Fetch buffer of three packets. The flags are kept oldest first, and the payloads sit in a
+  // ring whose head is the place of the oldest. The pick reads the two oldest packets.
   localparam int Places = 3;
-  typedef logic [Places-1:0] place_hot_t;
+  typedef logic [1:0] place_t;
 
   flags_t [Places-1:0] buffer_flags;
   payload_t [Places-1:0] storage;
-  place_hot_t head;
-  place_hot_t write_place;
-  place_hot_t second_place;
+  place_t head;
+  place_t write_place;
+  logic [Places-1:0] head_hot;
+  logic [Places-1:0] second_hot;
   logic [Places-1:0] buffer_present;
   logic stopped;
   logic accept;
 
   view_t first;
   view_t second;
-  logic [Places-1:0][Halfwords-1:0] live_next;
+  flags_t [Places-1:0] flags_next;
   logic [Places-1:0] present_next;
-  place_hot_t head_next;
+  place_t head_next;
   flags_t incoming_flags;
   payload_t incoming_payload;
   logic incoming_present;
@@ -84,7 +85,7 @@ module dgf_decode_align
   logic incoming_branch;
 
   // group result
-  logic [Halfwords-1:0] reached;
+  logic [Halfwords-1:0] next_hot;
   logic first_done;
   logic second_used;
   logic second_done;
@@ -150,11 +151,11 @@ module dgf_decode_align
   endfunction
 
   // ring places of the two oldest packets
-  function automatic place_hot_t ring_next(place_hot_t place);
-    return {place[Places-2:0], place[Places-1]};
+  function automatic place_t ring_next(place_t place);
+    return (place == place_t'(Places - 1)) ? '0 : place + place_t'(1);
   endfunction
 
-  function automatic payload_t ring_read(place_hot_t hot, payload_t [Places-1:0] places);
+  function automatic payload_t ring_read(logic [Places-1:0] hot, payload_t [Places-1:0] places);
     payload_t result;
     result = '0;
     for (int place = 0; place < Places; place++) begin
@@ -163,22 +164,16 @@ module dgf_decode_align
     return result;
   endfunction
 
-  function automatic flags_t flags_read(place_hot_t hot, flags_t [Places-1:0] places);
-    flags_t result;
-    result = '0;
+  always_comb begin
     for (int place = 0; place < Places; place++) begin
-      result = result | ({$bits(flags_t) {hot[place]}} & places[place]);
+      head_hot[place]   = head == place_t'(place);
+      second_hot[place] = ring_next(head) == place_t'(place);
     end
-    return result;
-  endfunction
-
-  assign second_place = ring_next(head);
+  end
 
   // window of two packets
-  assign first = view(buffer_present[0], flags_read(head, buffer_flags), ring_read(head, storage));
-  assign second = view(
-      buffer_present[1], flags_read(second_place, buffer_flags), ring_read(second_place, storage)
-  );
+  assign first  = view(buffer_present[0], buffer_flags[0], ring_read(head_hot, storage));
+  assign second = view(buffer_present[1], buffer_flags[1], ring_read(second_hot, storage));
 
   // lowest and highest live halfword of a packet, one-hot
   function automatic logic [Halfwords-1:0] lowest(logic [Halfwords-1:0] mask);
@@ -218,19 +213,11 @@ module dgf_decode_align
     return half;
   endfunction
 
-  function automatic logic [Halfwords-1:0] at_or_past(logic [Halfwords-1:0] hot);
-    logic [Halfwords-1:0] mask;
-    mask[0] = hot[0];
-    for (int h = 1; h < Halfwords; h++) mask[h] = mask[h-1] || hot[h];
-    return mask;
-  endfunction
-
   // halfword flags come with the packet, so the pick chain only walks one-hot positions
   logic [1:0][Halfwords-1:0] window_wide;
   logic [1:0][Halfwords-1:0] window_record;
   logic [1:0][Halfwords-1:0] window_low;
   logic [1:0][Halfwords-1:0] window_high;
-  logic [1:0][Halfwords-1:0] window_from;
   logic second_open;
   logic [15:0] second_low_half;
 
@@ -243,8 +230,6 @@ module dgf_decode_align
     window_low[1]    = lowest(second.live);
     window_high[0]   = highest(first.live);
     window_high[1]   = highest(second.live);
-    window_from[0]   = at_or_past(first.live);
-    window_from[1]   = at_or_past(second.live);
     second_open      = second.present && (second.live != '0);
     second_low_half  = pick_half(window_low[1], second.data);
   end
@@ -253,10 +238,6 @@ module dgf_decode_align
   always_comb begin
     logic [Halfwords-1:0] position;
     logic [Halfwords-1:0] after;
-    // halfwords at or past the position, carried beside it so that the buffer update needs no
-    // prefix of the final position
-    logic [Halfwords-1:0] covered;
-    logic [Halfwords-1:0] covered_after;
     logic in_second;
     logic ended;
     logic wide;
@@ -276,7 +257,6 @@ module dgf_decode_align
     ended       = stopped || !first.present || (first.live == '0);
     in_second   = 1'b0;
     position    = window_low[0];
-    covered     = window_from[0];
     second_used = 1'b0;
     first_done  = 1'b0;
     second_done = 1'b0;
@@ -288,7 +268,6 @@ module dgf_decode_align
           in_second   = 1'b1;
           second_used = 1'b1;
           position    = window_low[1];
-          covered     = window_from[1];
         end else begin
           ended = 1'b1;
         end
@@ -297,15 +276,14 @@ module dgf_decode_align
         ended = 1'b1;
       end
 
-      source        = in_second ? second : first;
-      wide          = |(position & window_wide[in_second]);
-      record        = |(position & window_record[in_second]);
-      at_high       = |(position & window_high[in_second]);
-      end_at_high   = |((position << 1) & window_high[in_second]);
-      low_half      = pick_half(position, source.data);
-      high_half     = pick_half(position << 1, source.data);
-      after         = position;
-      covered_after = covered;
+      source      = in_second ? second : first;
+      wide        = |(position & window_wide[in_second]);
+      record      = |(position & window_record[in_second]);
+      at_high     = |(position & window_high[in_second]);
+      end_at_high = |((position << 1) & window_high[in_second]);
+      low_half    = pick_half(position, source.data);
+      high_half   = pick_half(position << 1, source.data);
+      after       = position;
 
       if (!ended) begin
         slots[i].start_second = in_second;
@@ -332,8 +310,7 @@ module dgf_decode_align
             if (in_second) second_done = 1'b1;
             else first_done = 1'b1;
           end else begin
-            after         = position << 1;
-            covered_after = covered << 1;
+            after = position << 1;
           end
         end else if (!at_high) begin
           slots[i].valid      = 1'b1;
@@ -344,8 +321,7 @@ module dgf_decode_align
             if (in_second) second_done = 1'b1;
             else first_done = 1'b1;
           end else begin
-            after         = position << 2;
-            covered_after = covered << 2;
+            after = position << 2;
           end
         end else if (source.cut) begin
           // predicted exit on the first half of a wide instruction
@@ -381,7 +357,6 @@ module dgf_decode_align
             first_done          = 1'b1;
             in_second           = 1'b1;
             after               = window_low[1] << 1;
-            covered_after       = window_from[1] << 1;
             if (window_low[1] == window_high[1]) second_done = 1'b1;
           end
         end else begin
@@ -395,14 +370,27 @@ module dgf_decode_align
         end
       end
       position = after;
-      covered  = covered_after;
     end
-    reached = covered;
+    next_hot = position;
   end
 
   // buffer update: what the group left, then the packet taken this cycle
+  function automatic logic [Halfwords-1:0] at_or_past(logic [Halfwords-1:0] hot);
+    logic [Halfwords-1:0] mask;
+    mask[0] = hot[0];
+    for (int h = 1; h < Halfwords; h++) mask[h] = mask[h-1] || hot[h];
+    return mask;
+  endfunction
+
+  function automatic flags_t with_live(flags_t flags, logic [Halfwords-1:0] live);
+    flags_t result;
+    result      = flags;
+    result.live = live;
+    return result;
+  endfunction
+
   // a packet goes into the ring place behind the packets present at the start of the cycle, so
-  // neither its payload nor its flags wait for the group
+  // the payload write never waits for the group
   always_comb begin
     case (buffer_present)
       3'b001:  write_place = ring_next(head);
@@ -411,26 +399,50 @@ module dgf_decode_align
     endcase
   end
 
-  // The group takes packets from the front only, and a group that keeps the first packet has
-  // not touched the second. Only the live halfwords of the two oldest places follow the group,
-  // so the late end of the pick reaches few registers.
   always_comb begin
+    logic [Halfwords-1:0] first_left;
+    logic [Halfwords-1:0] second_left;
     logic first_kept;
     logic second_kept;
-    first_kept  = first.present && !(advance && (first_done || stop));
-    second_kept = second.present && !(advance && (second_done || stop));
+    flags_t second_or_incoming;
+    flags_t third_or_incoming;
+    logic [Halfwords-1:0] reached;
+    reached = at_or_past(next_hot);
+    for (int h = 0; h < Halfwords; h++) begin
+      first_left[h]  = first.live[h] && reached[h];
+      second_left[h] = second.live[h] && (!second_used || reached[h]);
+    end
+    first_kept  = first.present;
+    second_kept = second.present;
+    if (!advance) begin
+      first_left  = first.live;
+      second_left = second.live;
+    end else begin
+      if (first_done || stop) first_kept = 1'b0;
+      if (second_done || stop) second_kept = 1'b0;
+    end
+    // The group takes packets from the front only, so what stays is a run at the end and the
+    // incoming packet joins behind it. A group that keeps the first packet has not touched the
+    // second. The choices that do not depend on the group are made first, because first_kept
+    // and second_kept come late. The third place stays even after a stop, which leaves nothing
+    // to pick until the clear.
+    second_or_incoming = buffer_present[1] ? buffer_flags[1] : incoming_flags;
+    third_or_incoming  = buffer_present[2] ? buffer_flags[2] : incoming_flags;
 
-    for (int place = 0; place < Places; place++) begin
-      live_next[place] = buffer_flags[place].live;
-      if (advance && head[place]) begin
-        live_next[place] = first.live & reached;
-      end
-      if (advance && second_used && second_place[place]) begin
-        live_next[place] = second.live & reached;
-      end
+    if (first_kept) begin
+      flags_next[0] = with_live(buffer_flags[0], first_left);
+      flags_next[1] = second_or_incoming;
+      flags_next[2] = third_or_incoming;
+    end else if (second_kept) begin
+      flags_next[0] = with_live(buffer_flags[1], second_left);
+      flags_next[1] = third_or_incoming;
+      flags_next[2] = incoming_flags;
+    end else begin
+      flags_next[0] = third_or_incoming;
+      flags_next[1] = incoming_flags;
+      flags_next[2] = incoming_flags;
     end
 
-    // the third place stays even after a stop, which leaves nothing to pick until the clear
     if (first_kept) begin
       present_next[0] = 1'b1;
       present_next[1] = buffer_present[1] || accept;
@@ -440,43 +452,35 @@ module dgf_decode_align
       present_next[0] = 1'b1;
       present_next[1] = buffer_present[2] || accept;
       present_next[2] = 1'b0;
-      head_next       = second_place;
+      head_next       = ring_next(head);
     end else begin
       present_next[0] = buffer_present[2] || accept;
       present_next[1] = 1'b0;
       present_next[2] = 1'b0;
-      head_next       = buffer_present[2] ? ring_next(second_place) : write_place;
+      head_next       = buffer_present[2] ? ring_next(ring_next(head)) : write_place;
     end
   end
 
-  // The head moves on under a clear too, since an empty buffer writes its next packet wherever
-  // the head stands. That keeps the clear off the head.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       buffer_present <= '0;
-      head           <= place_hot_t'(1);
+      head           <= '0;
+      stopped        <= 1'b0;
+    end else if (clear) begin
+      buffer_present <= '0;
       stopped        <= 1'b0;
     end else begin
-      head <= head_next;
-      if (clear) begin
-        buffer_present <= '0;
-        stopped        <= 1'b0;
-      end else begin
-        buffer_present <= present_next;
-        if (advance && stop) stopped <= 1'b1;
-      end
+      buffer_present <= present_next;
+      head           <= head_next;
+      if (advance && stop) stopped <= 1'b1;
     end
   end
 
   // flags and payload, not reset
   always_ff @(posedge clk) begin
+    buffer_flags <= flags_next;
     for (int place = 0; place < Places; place++) begin
-      if (accept && write_place[place]) begin
-        buffer_flags[place] <= incoming_flags;
-        storage[place]      <= incoming_payload;
-      end else begin
-        buffer_flags[place].live <= live_next[place];
-      end
+      if (accept && (write_place == place_t'(place))) storage[place] <= incoming_payload;
     end
   end
 
