@@ -150,7 +150,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The split model (`make model`) has one load and one split store, so two split loads never compete for the four split buffers and two split stores never compete for the two upper-page registers; its progress run has no interrupts and no store-set predictor.
 - Streaming does not reach the bandwidth targets (`make measure`, `make test`): the L2 alone sustains 14.37 bytes a cycle on the AXI read channel at 40 cycles of memory latency (l2_bandwidth), against close to 16, because D-cache answers must be four cycles apart and about half of the fill answers miss their cycle and later take a bank cycle from incoming beats; stream_large reads 5.02 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe; copy_large moves 3.03 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The core meets the cell limit with 495,649 cells and 152 macros (`make synth`, whole core), but several units alone are over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells and the eight queues about 49,000), dgf_decode by 153 cells since its fetch buffer holds a third packet, dgf_lsu (flop-based queues, the store-set tables, the DTLB, the split buffers and upper-page registers), dgf_dcache (its dirty bits take about 3,200 cells) and dgf_dispatch.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it. With the three-packet fetch buffer, dgf_decode alone meets the clock with 67.3 ps to spare, but in the whole core the paths from the fetch buffer's flags through the pick of four back into the flags, the present bits and the head pointer miss by up to 280.5 ps (150 end points), where the front-end chapter gave the worst decode path as -319.9 ps before; the same core netlist under OpenSTA, with ideal clocks and no wire loads, leaves the worst of these paths 351.9 ps to spare.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 692.7 ps, although the synthesis tool's layout estimate meets it with 77 ps to spare. The worst groups (timing table above) run from rename's output valid through the branch-record handshake into fetch's P1 lookup, the predictor's table addresses and the global history, because fetch chooses its record-queue read by a valid that includes rename's ready; per-word clock gates on the return stack and the RAM wrappers' flop arrays add to the fetch groups. Paths from rename's output stage through dispatch into the issue queues miss by up to 150 ps. Units alone that miss are in the area table: dgf_lsu (the store address adder after its operand bypass), dgf_intex (the shift path), dgf_fpu (fp1's add alignment, whose format and order selects fan out unbuffered). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it. With the three-packet fetch buffer, dgf_decode alone meets the clock with 67.3 ps to spare, but in the whole core the paths from the fetch buffer's flags through the pick of four back into the flags, the present bits and the head pointer miss by up to 280.5 ps (150 end points), where the front-end chapter gave the worst decode path as -319.9 ps before; the same core netlist under OpenSTA, with ideal clocks and no wire loads, leaves the worst of these paths 351.9 ps to spare. Every failing decode path of the core starts inside decode, at the fetch buffer's live flags or, for the redirect link (-188.8 ps), at the D2 register through decode, fusion and the redirect priority over four slots, so none starts in a neighbouring unit. The difference from the unit alone comes from the wires that synthesis estimates for the whole core's area on the pick's wide nets. Two changes were each tried in one whole-core run and not kept: flags held in their ring places with a one-hot head, which put that head's several hundred readers in front of the pick (worst decode path -566.7 ps), and a mask of covered halfwords carried through the pick with the buffer cleared a cycle after a D2 redirect (-377.5 ps). In the path report of the first change's unit alone, the pick's four serial steps took about 1.9 ns of the 2.5 ns clock.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
