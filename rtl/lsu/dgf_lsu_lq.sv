@@ -195,7 +195,8 @@ module dgf_lsu_lq
   logic [LQ_DEPTH-1:0] wakes;
   logic at_head;
 
-  assign at_head = head_valid && (head == rob[head_id.idx]);
+  assign at_head = head_valid && (head == rob[head_id.idx]) && (sq_head == sq[head_id.idx]) &&
+      head_idle;
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
@@ -214,7 +215,7 @@ module dgf_lsu_lq
         WAIT_TLB:    wakes[e] = !walk_pending;
         // only the oldest load can be the oldest macro-op
         WAIT_HEAD: begin
-          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head && (sq_head == sq[e]) && head_idle;
+          wakes[e] = (head_id.idx == lq_idx_t'(e)) && at_head;
         end
         default:     wakes[e] = head_answer && (head_answer_lq == lq_idx_t'(e));
       endcase
@@ -353,15 +354,27 @@ module dgf_lsu_lq
   // pass results; DC2 and DC3 never end the same load in one cycle
   logic       [LQ_DEPTH-1:0] updated;
   lq_update_t [LQ_DEPTH-1:0] written;
+  logic       [         1:0] filled;
+  logic       [LQ_DEPTH-1:0] written_filled;
+
+  // a fill that lands as the miss is reported wakes the load at once; compared once a port
+  always_comb begin
+    for (int u = 0; u < 2; u++) begin
+      filled[u] = (update[u].state == LQ_SLEEP) && (update[u].reason == WAIT_FILL) &&
+          refill_valid && (refill_mshr == update[u].wait_tag[DC_MSHR_W-1:0]);
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
       updated[e] = 1'b0;
       written[e] = update[0];
+      written_filled[e] = filled[0];
       for (int u = 0; u < 2; u++) begin
         if (update[u].valid && (update[u].lq == lq_idx_t'(e))) begin
           updated[e] = 1'b1;
           written[e] = update[u];
+          written_filled[e] = filled[u];
         end
       end
     end
@@ -407,9 +420,7 @@ module dgf_lsu_lq
           upper_half[e] <= written[e].upper;
           head_data[e]  <= 1'b0;
           if (written[e].clear_mark) mark[e] <= 1'b0;
-          // a fill that lands as the miss is reported wakes the load at once
-          if (written[e].state == LQ_SLEEP && written[e].reason == WAIT_FILL && refill_valid &&
-              refill_mshr == written[e].wait_tag[DC_MSHR_W-1:0]) begin
+          if (written_filled[e]) begin
             state[e] <= LQ_READY;
             if (refill_error) bus_error[e] <= 1'b1;
           end
