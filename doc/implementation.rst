@@ -179,8 +179,6 @@ dgf_intex                   36,312    46,629       0     48.5     0     389.1   
 dgf_fpu                     28,527    34,595       0     46.1     0      93.5      9.5     917.2     33.6       286    pass
 dgf_dcache                  21,567    40,008      19     44.9     0     420.4      8.6    1188.0     19.7       274    pass
 dgf_mmu                     24,216    36,380      12     46.0     0     144.4      9.9     978.7     19.4       304    pass
-dgf_l2                      13,476    39,570      17     41.9     0       2.0     10.4     960.7     32.8       437    pass
-dgf_rob                     32,498    61,530      12     55.3     0     326.6      7.7    1046.8     31.5       481    pass
 dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
 dgf_issue_ports                769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
@@ -199,8 +197,10 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree, on this tree's RTL, with one or two threads on a machine loaded far
-beyond its cores, so the runtimes say little.
+tree, on this tree's RTL. The runs of dgf_rename, dgf_intex, dgf_lsu_storeset,
+the issue queues and dgf_issue_slots had one or two threads on a machine
+loaded far beyond its cores. The others had three threads, with up to five
+layout and proof runs sharing three cores. The runtimes therefore say little.
 
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
@@ -216,6 +216,8 @@ dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9   
 dgf_issue_queue_fp1          4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
 dgf_issue_slots                 61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
+dgf_l2                      17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
+dgf_rob                     33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
