@@ -223,6 +223,9 @@ dgf_rob                     33,651    49,942      12     48.0     0     314.2   
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
 
+The routed netlists of dgf_l2 and dgf_rob from these runs are proved equal to
+their RTL by ``make equiv EQ_ROUTED=1``.
+
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104
 end-of-line keep-outs), all at the left edges of the two fakeregfile_128x64
