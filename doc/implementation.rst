@@ -170,7 +170,6 @@ hold and repair buffers.
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_fetch                   35,231         -       -        -  2136         -        -         -        -       696    fail
 dgf_icache                  12,933    24,521       6     43.3     0     721.1     10.9    1033.9     17.1       204    pass
 dgf_decode                  21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
 dgf_rename                  28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
@@ -190,7 +189,7 @@ dgf_lsu_load                 3,851    13,666       0     98.5     0     240.6   
 dgf_lsu_dtlb                12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
-dgf_fetch stops in the final report, because detailed routing leaves about
+dgf_fetch stopped in the final report, because detailed routing left about
 2,100 violations at fixed shapes beside its 20 macros (pins, straps and
 obstructions) and extraction refuses the shorts among them. dgf_rename missed
 hold at BC by 124.4 ps on port paths, where output hold carried the slow
@@ -215,6 +214,7 @@ dgf_issue_queue_ld           4,506     6,152       0     48.9     0     704.6   
 dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
 dgf_issue_queue_fp1          4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
 dgf_issue_slots                 61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
+dgf_fetch                   29,191         -       -        -   521         -        -         -        -       766    fail
 dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                      17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
 dgf_rob                     33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
@@ -234,5 +234,15 @@ each M4 pin by a via to M5 in one column over the pins, and the M4 wires come
 too close to the macro's own supply pins. The two macros further in route
 clean. A trial run with the left and right port pins moved off M4 gave 512
 violations at the same places, so the cause lies at these macros' pins and
-not in the channel's ports. dgf_fetch has the same macro and was not laid out
-again.
+not in the channel's ports.
+
+dgf_fetch, with the 10 um halo and 30% utilization, still stops in the final
+report, with 521 violations after detailed routing against about 2,100
+before. All of them lie at the M4 pin edges of fakeregfile_128x64 macros,
+508 at two of them (281 at the indirect table's macro, 227 at a bimodal
+table macro whose pins face the left edge of the core). The macro placer set several macros about
+1 um apart, whatever the halo. A trial run with the 20 macros placed by hand
+in two rows of back-to-back pairs, every pin edge facing a channel of 16 um or
+more, ended with 1,526 violations, 1,514 of them at the pin edges of three
+of the eight macro columns, where the router found the pins closed in by
+obstructions and supply shapes. That placement was not kept.
