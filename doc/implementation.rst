@@ -176,7 +176,6 @@ dgf_rename                  28,418    64,362      11     68.8     0       3.5   
 dgf_dispatch                11,667    18,706       0     29.5     0     192.2      6.5     843.6     56.5       169    pass
 dgf_intex                   36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
 dgf_fpu                     28,527    34,595       0     46.1     0      93.5      9.5     917.2     33.6       286    pass
-dgf_mmu                     24,216    36,380      12     46.0     0     144.4      9.9     978.7     19.4       304    pass
 dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
 dgf_issue_ports                769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
@@ -218,13 +217,14 @@ dgf_lsu_storeset             7,559         -       4        -   510         -   
 dgf_l2                      17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
 dgf_rob                     33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
 dgf_dcache                  21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
+dgf_mmu                     24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
 
-The routed netlists of dgf_l2 and dgf_rob from these runs are proved equal to
-their RTL by ``make equiv EQ_ROUTED=1``.
+The routed netlists of dgf_l2, dgf_rob and dgf_dcache from these runs are
+proved equal to their RTL by ``make equiv EQ_ROUTED=1``.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104
