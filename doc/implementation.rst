@@ -170,7 +170,6 @@ hold and repair buffers.
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_icache                  12,933    24,521       6     43.3     0     721.1     10.9    1033.9     17.1       204    pass
 dgf_decode                  21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
 dgf_rename                  28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
 dgf_dispatch                11,667    18,706       0     29.5     0     192.2      6.5     843.6     56.5       169    pass
@@ -218,6 +217,7 @@ dgf_l2                      17,898    35,393      19     41.3     0     529.8   
 dgf_rob                     33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
 dgf_dcache                  21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
 dgf_mmu                     24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
+dgf_icache                  12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
