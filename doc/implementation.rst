@@ -172,9 +172,7 @@ Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  H
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                  21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
 dgf_rename                  28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
-dgf_dispatch                11,667    18,706       0     29.5     0     192.2      6.5     843.6     56.5       169    pass
 dgf_intex                   36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
-dgf_fpu                     28,527    34,595       0     46.1     0      93.5      9.5     917.2     33.6       286    pass
 dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
 dgf_issue_ports                769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
@@ -218,6 +216,8 @@ dgf_rob                     33,651    49,942      12     48.0     0     314.2   
 dgf_dcache                  21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
 dgf_mmu                     24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                  12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
+dgf_fpu                     28,526    32,985       0     44.6     0     222.2      9.4    1122.6     51.4       565    pass
+dgf_dispatch                12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
