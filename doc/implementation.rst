@@ -159,8 +159,9 @@ failed_stage           stage the flow stopped in, or none
 Results
 -------
 
-The first table gives the last full set of runs of ``make pnr``, one unit at
-a time with four threads on a shared machine. These runs timed the ports
+The first table gives the units of the last full set of runs of ``make
+pnr`` that were not laid out again on this tree. That set ran one unit at a
+time with four threads on a shared machine. These runs timed the ports
 against one latency of the virtual clock for both corners, before the port
 delays referred to the tree, and they predate this tree's RTL changes to
 several units. Slacks are in picoseconds, and the runtime covers synthesis
@@ -184,8 +185,8 @@ dgf_lsu_load                 3,851    13,666       0     98.5     0     240.6   
 dgf_lsu_dtlb                12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
 =====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
-dgf_fetch stopped in the final report, because detailed routing left about
-2,100 violations at fixed shapes beside its 20 macros (pins, straps and
+In that set dgf_fetch (35,231 cells) stopped in the final report, because
+detailed routing left about 2,100 violations at fixed shapes beside its 20 macros (pins, straps and
 obstructions) and extraction refuses the shorts among them. dgf_rename missed
 hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
@@ -240,8 +241,8 @@ dgf_fetch, with the 10 um halo and 30% utilization, still stops in the final
 report, with 521 violations after detailed routing against about 2,100
 before. All of them lie at the M4 pin edges of fakeregfile_128x64 macros,
 508 at two of them (281 at the indirect table's macro, 227 at a bimodal
-table macro whose pins face the left edge of the core). The macro placer set several macros about
-1 um apart, whatever the halo. A trial run with the 20 macros placed by hand
+table macro whose pins face the left edge of the core). The macro placer set
+several macros about 1 um apart, whatever the halo. A trial run with the 20 macros placed by hand
 in two rows of back-to-back pairs, every pin edge facing a channel of 16 um or
 more, ended with 1,526 violations, 1,514 of them at the pin edges of three
 of the eight macro columns, where the router found the pins closed in by
