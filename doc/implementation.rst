@@ -224,8 +224,9 @@ dgf_dispatch                12,280    20,755       0     31.1     0     172.6   
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
 
-The routed netlists of dgf_l2, dgf_rob and dgf_dcache from these runs are
-proved equal to their RTL by ``make equiv EQ_ROUTED=1``.
+The routed netlists of dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache,
+dgf_fpu and dgf_dispatch from these runs are proved equal to their RTL by
+``make equiv EQ_ROUTED=1``.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104
