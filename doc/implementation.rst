@@ -168,22 +168,22 @@ several units. Slacks are in picoseconds, and the runtime covers synthesis
 and layout. Synthesized cells exclude macros, and laid-out cells include the
 hold and repair buffers.
 
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_decode                  21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
-dgf_rename                  28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
-dgf_intex                   36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
-dgf_issue_queue_st          10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
-dgf_issue_ports                769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
-dgf_issue_regfile_int       28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
-dgf_issue_regfile_fp        31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
-dgf_lsu_lq                  30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
-dgf_lsu_sq                  41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
-dgf_lsu_storeset             7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
-dgf_lsu_load                 3,851    13,666       0     98.5     0     240.6     10.0     841.3     10.0        81    pass
-dgf_lsu_dtlb                12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+dgf_decode                   21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
+dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
+dgf_intex                    36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
+dgf_issue_queue_st           10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
+dgf_issue_ports                 769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
+dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
+dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
+dgf_lsu_lq                   30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
+dgf_lsu_sq                   41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
+dgf_lsu_storeset              7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
+dgf_lsu_load                  3,851    13,666       0     98.5     0     240.6     10.0     841.3     10.0        81    pass
+dgf_lsu_dtlb                 12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 In that set dgf_fetch (35,231 cells) stopped in the final report, because
 detailed routing left about 2,100 violations at fixed shapes beside its 20 macros (pins, straps and
@@ -197,29 +197,29 @@ the issue queues and dgf_issue_slots had one or two threads on a machine
 loaded far beyond its cores. The others had three threads, with up to five
 layout and proof runs sharing three cores. The runtimes therefore say little.
 
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-Unit                   Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_rename                  27,567    44,786      11     52.9     0     366.8      7.6     942.4     27.7      2575    pass
-dgf_intex                   36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
-dgf_issue_queue_alu0         6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
-dgf_issue_queue_alu1         6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
-dgf_issue_queue_alubr        8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
-dgf_issue_queue_muldiv       5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
-dgf_issue_queue_ld           4,506     6,152       0     48.9     0     704.6      9.3    1080.9     51.2       152    pass
-dgf_issue_queue_fp0          5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
-dgf_issue_queue_fp1          4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
-dgf_issue_slots                 61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
-dgf_fetch                   29,191         -       -        -   521         -        -         -        -       766    fail
-dgf_lsu_storeset             7,559         -       4        -   510         -        -         -        -         -    fail
-dgf_l2                      17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
-dgf_rob                     33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
-dgf_dcache                  21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
-dgf_mmu                     24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
-dgf_icache                  12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
-dgf_fpu                     28,526    32,985       0     44.6     0     222.2      9.4    1122.6     51.4       565    pass
-dgf_dispatch                12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
-=====================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+dgf_rename                   27,567    44,786      11     52.9     0     366.8      7.6     942.4     27.7      2575    pass
+dgf_intex                    36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
+dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
+dgf_issue_queue_alu1          6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
+dgf_issue_queue_alubr         8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
+dgf_issue_queue_muldiv        5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
+dgf_issue_queue_ld            4,506     6,152       0     48.9     0     704.6      9.3    1080.9     51.2       152    pass
+dgf_issue_queue_fp0           5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
+dgf_issue_queue_fp1           4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
+dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
+dgf_fetch                    29,191         -       -        -   521         -        -         -        -       766    fail
+dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
+dgf_l2                       17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
+dgf_rob                      33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
+dgf_dcache                   21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
+dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
+dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
+dgf_fpu                      28,526    32,985       0     44.6     0     222.2      9.4    1122.6     51.4       565    pass
+dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
