@@ -1044,14 +1044,14 @@ test ``l2_bandwidth_target`` checks the specified figure.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 14.48
+     - 14.42
      - 0
      - 14
      - 13.5 of reads
    * - Reads and write-backs
-     - 8.45
-     - 6.72
-     - 11
+     - 8.33
+     - 6.80
+     - 12
      - 14.0 of reads and writes
 
 Neither phase reaches the specified 15.5 bytes a cycle. The loss has been

@@ -658,7 +658,13 @@ so were the routed netlists of this tree's layouts of dgf_intex (148 s,
 with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
 queues (budgets of 300 s and 600 s), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
-macro controls at 188 edges in reset and none after it). Both checks were also run once on a netlist with a planted fault, and
+macro controls at 188 edges in reset and none after it). That core held the
+integer and FP timing changes but not the other changes of this release.
+On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
+dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
+dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too. dgf_fetch has no
+routed netlist, and the layouts of dgf_rename and the issue queues came
+from the RTL before this release's rename and queue changes. Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
