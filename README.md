@@ -96,9 +96,9 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
 | Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
-| Formal proofs | @FORMAL@ | all | `make formal` |
-| Deliberate test bugs (30 one-line faults) | @MUTANTS@ | at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, and cover points | @COVERAGE@ | 90% and every cover point | `make coverage` |
+| Formal proofs | 13 of 13 pass | all | `make formal` |
+| Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
+| Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
 | Layout, unit by unit, 2.5 ns at WC and BC | On this tree's RTL, with the port delays on the clock tree at each corner: dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch pass with every net routed, no DRC violation and no negative slack; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's rename and issue-queue changes: dgf_rename, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. dgf_decode, the ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's and dgf_fpu's after this tree's timing changes and the others on older RTL; the routed netlists of dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch on this tree's RTL, and of dgf_rename, seven issue queues and dgf_issue_slots on the RTL before this tree's rename and queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles) with the core as it stood after the integer and FP timing changes and before the other changes of this tree, and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
@@ -179,5 +179,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
 - Two top-level programs cannot see whether they reached the case they aim at: dr15_fill_writeback sweeps the time at which a dirty line is evicted after its fill, but cannot tell whether a write-back met a fill still in the L2's fill buffer (the L2 testbench does see it), and alubr_priority sweeps the number of adds waiting in the ALU queues, but cannot tell whether the timed add was taken by ALU-BR.
+- `make coverage` misses one cover point, cover_r_stall (the master holding RREADY low with read data waiting). With the fill buffer the L2 holds RREADY low only while its uncached beat's holding register is full, and no test reaches that. The coverage report prints the miss as a target not met but does not fail the make target, so CI passes with it.
 - The testbench's memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones. The L2 testbench's AXI slave may change a read beat while RVALID is high and RREADY low, which AXI does not allow.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
