@@ -84,10 +84,10 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 |---|---|---|---|
 | Tests, including every program on the core with each retired instruction compared | 197 of 200 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_loop_rate, core_ubtb_disagree, l2_bandwidth_target) | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel's run in `make measure`; the later runs of `make measure` did not finish on this tree | at least 1.4 | `make measure` |
-| Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
+| Dependent load chain (load-to-use) | 4.00 cycles a load, before this tree's changes | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
-| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle | at most 3, the bound of the three ALU pipes | `make measure` |
+| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, with the three-packet fetch buffer before the other changes of this tree were merged | at most 3, the bound of the three ALU pipes | `make measure` |
 | Loop of one fetch block, and matmul's inner loop of two blocks | 2.24 and 3.78 cycles a round on the core with the micro-BTB, before the other changes of this tree were merged (on the merged tree matmul's warm pass takes 22,054 cycles, against 39,077 before this tree, and core_ubtb_loop_rate still fails); the fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure`, `make test` (fetch, core_ubtb_loop_rate) |
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.24 with the branch inside one block, before the other changes of this tree were merged | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
