@@ -118,6 +118,10 @@ rtl/l2/dgf_l2.sv
 rtl/l2/dgf_l2_writer.sv
 rtl/l2/dgf_l2_fill.sv
 rtl/l2/dgf_l2_reader.sv
+rtl/l2/dgf_l2_mshr.sv
+rtl/l2/dgf_l2_banks.sv
+rtl/l2/dgf_l2_respond.sv
+rtl/l2/dgf_l2_pipe.sv
 rtl/rob/dgf_rob.sv
 rtl/rob/dgf_rob_array.sv
 rtl/rob/dgf_rob_commit.sv

@@ -14,4 +14,8 @@ rtl/common/dgf_clock_gate.sv
 rtl/l2/dgf_l2_writer.sv
 rtl/l2/dgf_l2_fill.sv
 rtl/l2/dgf_l2_reader.sv
+rtl/l2/dgf_l2_mshr.sv
+rtl/l2/dgf_l2_banks.sv
+rtl/l2/dgf_l2_respond.sv
+rtl/l2/dgf_l2_pipe.sv
 rtl/l2/dgf_l2.sv
