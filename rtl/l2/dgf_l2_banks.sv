@@ -7,13 +7,14 @@ module dgf_l2_banks
     input logic clk,
     input logic rst_n,
 
-    // the pipe's access, decided in the cycle before it
+    // the pipe's access in the next cycle
     input logic                    pipe_valid,
     input logic                    pipe_write,
     input logic [     INDEX_W-1:0] pipe_index,
     input logic [LINE_BYTES*8-1:0] pipe_data,
 
-    // one fill-buffer beat in a cycle the pipe leaves free
+    // one fill-buffer beat, granted when the pipe leaves the next cycle free; its data comes a
+    // cycle after the grant
     input logic                 buffer_write,
     input logic [BeatWidth-1:0] buffer_beat,
     input logic [  INDEX_W-1:0] buffer_index,
@@ -51,43 +52,51 @@ module dgf_l2_banks
 
   assign rdata = bank_rdata;
 
-  logic valid_q;
+  // the address and enables reach the macros straight from registers, set in the cycle before
+  // the access. the pipe decides in its lookup and takes every bank, and a fill-buffer beat takes
+  // its own bank in a cycle that the pipe leaves free
+  logic [BEATS_PER_LINE-1:0] select_pipe;
+  logic [BEATS_PER_LINE-1:0] en_q;
+  logic [BEATS_PER_LINE-1:0] we_q;
+  logic [BEATS_PER_LINE-1:0][INDEX_W-1:0] addr_q;
   logic [BEATS_PER_LINE-1:0] pipe_q;
-  logic write_q;
-  logic [INDEX_W-1:0] index_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_q <= 1'b0;
-      pipe_q  <= '0;
-      write_q <= 1'b0;
-    end else begin
-      valid_q <= pipe_valid;
-      pipe_q  <= {BEATS_PER_LINE{pipe_valid}};
-      write_q <= pipe_write;
+  // a bank that neither the pipe nor the beat takes gets the pipe's fields. this keeps the four
+  // banks' registers different, so synthesis cannot merge them into one driver of all 64 macros
+  always_comb begin
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      select_pipe[b] = pipe_valid || (buffer_beat != BeatWidth'(b));
     end
   end
 
   always_ff @(posedge clk) begin
-    index_q <= pipe_index;
+    if (!rst_n) begin
+      en_q   <= '0;
+      pipe_q <= '0;
+    end else begin
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        en_q[b]   <= pipe_valid || (buffer_write && (buffer_beat == BeatWidth'(b)));
+        pipe_q[b] <= select_pipe[b];
+      end
+    end
   end
 
-  assign busy = valid_q;
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      we_q[b]   <= select_pipe[b] ? pipe_write : 1'b1;
+      addr_q[b] <= select_pipe[b] ? pipe_index : buffer_index;
+    end
+  end
 
-  // a bank's address and data follow the buffer's beat whenever the pipe leaves the banks
-  // alone, and only the enable waits for the beat's bank. each bank selects on its own copy of
-  // the pipe's flag, which splits the fan-out to the macro pins
+  assign busy = pipe_valid;
+
+  // the pipe's write data is the d-cache's request, held until its ready in the access cycle
   always_comb begin
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
-      bank_en[b] = pipe_q[b] || (buffer_write && (buffer_beat == BeatWidth'(b)));
-      bank_we[b] = write_q;
-      bank_addr[b] = index_q;
-      bank_wdata[b] = pipe_data[b*AXI_DATA_W+:AXI_DATA_W];
-      if (!pipe_q[b]) begin
-        bank_we[b] = 1'b1;
-        bank_addr[b] = buffer_index;
-        bank_wdata[b] = buffer_data;
-      end
+      bank_en[b] = en_q[b];
+      bank_we[b] = we_q[b];
+      bank_addr[b] = addr_q[b];
+      bank_wdata[b] = pipe_q[b] ? pipe_data[b*AXI_DATA_W+:AXI_DATA_W] : buffer_data;
     end
   end
 

@@ -285,36 +285,34 @@ module dgf_l2_fill
     end
   end
 
-  // bank write stage: an arriving beat first, else a beat read from the store. a beat lands
-  // only while still owed to the banks, because a write-back may have replaced the line
-  logic stage_valid_q;
-  l2_mshr_id_t stage_mshr_q;
-  logic [BeatWidth-1:0] stage_beat_q;
+  // bank write stage: an arriving beat first, else a beat read from the store. the write is
+  // granted as the beat enters the stage and lands in the next cycle, so the bank port can take
+  // its address and enable from registers. a beat is granted only while still owed to the banks,
+  // because a write-back may have replaced the line
+  logic stage_valid;
+  l2_mshr_id_t stage_mshr;
+  logic [BeatWidth-1:0] stage_beat;
+  logic stage_owed;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid_q <= 1'b0;
-    end else begin
-      stage_valid_q <= beat_valid || read_valid_q;
-    end
-  end
+  assign stage_valid = beat_valid || read_valid_q;
+  assign stage_mshr = beat_valid ? beat_mshr : read_mshr_q;
+  assign stage_beat = beat_valid ? beat_number : read_beat_q;
+  // an arriving beat is owed unless its line failed, since a write-back can only replace a line
+  // that has all its beats. this keeps the r channel's id off the search of the owed beats
+  assign stage_owed = beat_valid ? !line_failed :
+      (unwritten[read_mshr_q][read_beat_q] && !(cancel_valid && (cancel_mshr == read_mshr_q)));
 
   always_ff @(posedge clk) begin
     if (beat_valid) begin
-      stage_mshr_q <= beat_mshr;
-      stage_beat_q <= beat_number;
-      bank_write_index <= mshr_index[beat_mshr];
       bank_write_data <= beat_data;
     end else if (read_valid_q) begin
-      stage_mshr_q <= read_mshr_q;
-      stage_beat_q <= read_beat_q;
-      bank_write_index <= mshr_index[read_mshr_q];
       bank_write_data <= read_data;
     end
   end
 
-  assign bank_write = stage_valid_q && !banks_busy && unwritten[stage_mshr_q][stage_beat_q];
-  assign bank_write_beat = stage_beat_q;
+  assign bank_write = stage_valid && !banks_busy && stage_owed;
+  assign bank_write_beat = stage_beat;
+  assign bank_write_index = mshr_index[stage_mshr];
 
   logic [L2_REQ_ID_W-1:0] answer_id_q;
   logic answer_port_q;
@@ -354,7 +352,7 @@ module dgf_l2_fill
         unwritten[beat_mshr] <= '1;
       end
       if (bank_write) begin
-        unwritten[stage_mshr_q][stage_beat_q] <= 1'b0;
+        unwritten[stage_mshr][stage_beat] <= 1'b0;
       end
       if (read_valid_q && read_last_q) begin
         owed[read_mshr_q] <= 1'b0;
