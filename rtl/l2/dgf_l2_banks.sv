@@ -76,7 +76,7 @@ module dgf_l2_banks
     end else begin
       for (int b = 0; b < BEATS_PER_LINE; b++) begin
         en_q[b]   <= pipe_valid || (buffer_write && (buffer_beat == BeatWidth'(b)));
-        pipe_q[b] <= select_pipe[b];
+        pipe_q[b] <= pipe_valid;
       end
     end
   end
