@@ -125,7 +125,7 @@ module dgf_l2
   logic [L2Ports-1:0] buffer_bypass_allowed;
   logic buffer_job_active;
   logic buffer_job_port;
-  logic [L2Ports-1:0] buffer_block_port;
+  logic [BeatWidth-1:0] buffer_job_beat;
   logic buffer_hold_pipe;
   logic [L2Ports-1:0] buffer_answer_allowed;
   logic buffer_bank_write;
@@ -186,7 +186,7 @@ module dgf_l2
       .uc_write_outstanding(uc_write_outstanding),
       .buffer_answered     (buffer_answered),
       .buffer_release      (buffer_release),
-      .buffer_block_port   (buffer_block_port),
+      .buffer_job_beat     (buffer_job_beat),
       .buffer_hold_pipe    (buffer_hold_pipe),
       .buffer_job_active   (buffer_job_active),
       .buffer_job_port     (buffer_job_port),
@@ -310,7 +310,7 @@ module dgf_l2
       .bypass_port     (buffer_bypass_port),
       .job_active      (buffer_job_active),
       .job_port        (buffer_job_port),
-      .block_port      (buffer_block_port),
+      .job_beat        (buffer_job_beat),
       .hold_pipe       (buffer_hold_pipe),
       .bank_write      (buffer_bank_write),
       .bank_write_beat (buffer_bank_beat),

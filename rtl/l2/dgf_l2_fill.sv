@@ -40,7 +40,7 @@ module dgf_l2_fill
     output logic                bypass_port,
     output logic                job_active,
     output logic                job_port,
-    output logic [ L2Ports-1:0] block_port,
+    output logic [BeatWidth-1:0] job_beat,
     output logic                hold_pipe,
 
     output logic                  bank_write,
@@ -58,7 +58,6 @@ module dgf_l2_fill
 
   // answer and write jobs
   l2_mshr_id_t job_mshr;
-  logic [BeatWidth-1:0] job_beat;
   logic [L2_REQ_ID_W-1:0] job_id;
   logic job_last;
   logic stuck;
@@ -211,13 +210,6 @@ module dgf_l2_fill
       job_port <= start_port;
       job_id   <= mshr_req_id[queue_mshr];
     end
-  end
-
-  // a pipe response in the answer's cycle starts in the job's first cycle, when a write-back
-  // evicts a dirty line, or in its second
-  always_comb begin
-    block_port = '0;
-    if (job_active && (job_beat <= BeatWidth'(1))) block_port[job_port] = 1'b1;
   end
 
   // beats that missed their bank are read one at a time whenever no job reads. while a line

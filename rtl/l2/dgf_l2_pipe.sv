@@ -41,10 +41,10 @@ module dgf_l2_pipe
     // fill buffer
     input logic [L2_MSHRS-1:0] buffer_answered,
     input logic [L2_MSHRS-1:0] buffer_release,
-    input logic [ L2Ports-1:0] buffer_block_port,
     input logic                buffer_hold_pipe,
     input logic                buffer_job_active,
     input logic                buffer_job_port,
+    input logic [BeatWidth-1:0] buffer_job_beat,
     input logic                buffer_answer_valid,
     input logic                buffer_answer_port,
 
@@ -154,12 +154,11 @@ module dgf_l2_pipe
 
   always_comb begin
     for (int p = 0; p < L2Ports; p++) begin
-      port_eligible[p] = port_valid[p] && !(ready_q && (ready_port_q == 1'(p))) &&
-          !buffer_block_port[p];
+      port_eligible[p] = port_valid[p] && !(ready_q && (ready_port_q == 1'(p)));
     end
     for (int m = 0; m < L2_MSHRS; m++) begin
       fill_ready[m] = (mshr_state[m] == L2_MSHR_FILLED) && mshr_error[m] &&
-          (mshr_prefetch[m] || gap_ok[mshr_port[m]]) && !buffer_block_port[mshr_port[m]];
+          (mshr_prefetch[m] || gap_ok[mshr_port[m]]);
     end
   end
 
@@ -325,6 +324,7 @@ module dgf_l2_pipe
   logic write_hit;
   logic write_miss;
   logic prefetch_drop;
+  logic refuse;
   logic respond_banks;
   logic write_now;
 
@@ -341,6 +341,18 @@ module dgf_l2_pipe
       (buffer_answer_valid && (buffer_answer_port == lookup_line_to)) ||
       (hold_valid && (hold_kind == MEM_READ_LINE) && (hold_port == lookup_line_to));
   assign do_fill = lookup && (op_kind == OP_FILL) && !fill_conflict;
+
+  // a job answers in the cycle after its last read, and a response that this lookup would give
+  // in that cycle is refused, so the request tries again. holding the requester's starts for the
+  // job's first two cycles instead cost the d-cache half its lookups while jobs ran back to back.
+  // line answers are already held off by fill_conflict
+  logic job_meets_lookup;
+  logic job_meets_write;
+
+  assign job_meets_lookup = buffer_job_active && (buffer_job_port == op_port) &&
+      (buffer_job_beat == BeatWidth'(BEATS_PER_LINE - 2));
+  assign job_meets_write = buffer_job_active && (buffer_job_port == op_port) &&
+      (buffer_job_beat == BeatWidth'(BEATS_PER_LINE - 3));
 
   always_comb begin
     accept = 1'b0;
@@ -394,6 +406,17 @@ module dgf_l2_pipe
           io_write = 1'b1;
         end
       endcase
+    end
+    refuse = (job_meets_lookup && ((op_req_kind == MEM_PREFETCH) || write_hit || io_write ||
+        (write_miss && !victim_dirty))) || (job_meets_write && write_miss && victim_dirty);
+    if (refuse) begin
+      accept = 1'b0;
+      read_hit = 1'b0;
+      read_miss = 1'b0;
+      write_hit = 1'b0;
+      write_miss = 1'b0;
+      io_write = 1'b0;
+      prefetch_drop = 1'b0;
     end
   end
 
@@ -483,7 +506,7 @@ module dgf_l2_pipe
 
   // buffered lines go to the banks ahead of new jobs when every miss register is busy, or
   // while a request waits for one of them
-  assign buffered_wait = lookup && (op_kind == OP_PORT) && mshr_match && !accept;
+  assign buffered_wait = lookup && (op_kind == OP_PORT) && mshr_match && !accept && !refuse;
   assign pipe_idle = (pipe_state == PIPE_IDLE);
 
   always_ff @(posedge clk) begin
