@@ -921,8 +921,9 @@ Far prefetches
 The far target also waits in one register. It is sent on the D-cache's
 request port to the L2 when no write-back, miss, uncached store or uncached
 load is waiting, as a request of kind ``MEM_PREFETCH`` with ID 13. The L2
-always accepts it and answers at once with a response of the same kind and
-no data. It allocates an L2 MSHR and fills the L2 alone only when the line
+accepts it unless its answer would leave in the cycle of an answer job's,
+and answers at once with a response of the same kind and no data. It
+allocates an L2 MSHR and fills the L2 alone only when the line
 misses, no L2 MSHR or write-back holds the line, and at least 4 of the 16
 L2 MSHRs are free. In every other case it is dropped. A failed far fill
 installs nothing and reports nothing.
@@ -972,8 +973,9 @@ fill goes through the pipe, which clears its tag and answers the
 requester with the error. Beats of it that already reached the banks are
 harmless, because the tag is cleared.
 
-Every arriving beat is also passed through a one-beat write stage to its
-bank in the next cycle, unless the pipe uses the banks in that cycle.
+Every arriving beat also enters a one-beat write stage. Its bank write is
+granted as it enters, unless the pipe takes the banks in the next cycle,
+and it is written into its bank in that next cycle (see L2 data banks).
 
 One demand fill at a time is assembled from the R channel as its beats
 arrive. The decision to answer it is taken from registers in the cycle
@@ -988,8 +990,9 @@ requester in the cycle after the last read. A job starts when the
 requester's last line answer is at least four cycles older than the
 answer the job will give and no pipe lookup in progress answers that
 requester with a line. While a job runs, the pipe gives no line answer
-to its requester and starts no request of it whose response would meet
-the job's answer. A far prefetch's fill owes no answer.
+to its requester. A lookup whose response to that requester would leave
+in the cycle of the job's answer is refused, and the request is looked up
+again. A far prefetch's fill owes no answer.
 
 A beat that missed its bank is written again from the store. A job's
 reads pass through the write stage when no beat arrives in that cycle,
@@ -1011,13 +1014,38 @@ and every beat is in its bank. Until then the following rules hold:
   sets the dirty bit as any write-back hit does. The beats still owed to
   the banks are dropped, so the buffer's old data never lands over the
   written line.
-* A beat in the write stage lands only if it is still owed in the cycle
-  it is written, which covers a beat read just before the write-back
-  dropped it.
+* A beat in the write stage is granted its bank write only if it is still
+  owed in the cycle of the grant, the cycle before it lands, which covers
+  a beat read just before the write-back dropped it.
 
 The L2 keeps up to six AXI write-backs outstanding (write IDs 0 to 5),
 each until its write response, behind one write-back buffer that holds a
 victim from its bank read until its last beat is sent.
+
+L2 data banks
+-------------
+
+The L2's data are held in four banks, one for each 16-byte beat of a
+line. Each bank holds 8,192 words of 128 bits on sixteen 2048x39 macros,
+in four rows of four columns. A lookup reads or writes all four banks in
+the cycle after it decides, and a fill-buffer beat writes its own bank in
+a cycle that the pipe leaves free.
+
+The address, write enable and chip enable of each bank come from
+registers of that bank, which are loaded in the cycle before the access.
+The pipe loads them from its lookup decision, and the fill buffer from
+the beat that enters its write stage in that cycle. A bank that neither
+takes is loaded with the pipe's address and write enable, so the four
+banks' registers never hold the same function of their inputs, and
+synthesis cannot merge them into one driver of the 64 macros' pins. The
+write data is not registered again, because the D-cache holds a
+write-back's data until its ready, which comes in the access cycle, and
+the write stage holds the beat.
+
+The registers add no cycle to any access. A lookup's hit is answered two
+cycles after the lookup, an eviction reads its victim in the cycle after
+the lookup, and a beat is written into its bank in the cycle after it
+arrives or is read from the store.
 
 L2 bandwidth
 ------------
@@ -1044,24 +1072,39 @@ test ``l2_bandwidth_target`` checks the specified figure.
      - Line fills open, most
      - Bound checked (bytes a cycle)
    * - Reads only
-     - 14.42
+     - 14.71
      - 0
      - 14
      - 13.5 of reads
    * - Reads and write-backs
-     - 8.33
-     - 6.80
-     - 12
+     - 8.41
+     - 6.79
+     - 11
      - 14.0 of reads and writes
 
-Neither phase reaches the specified 15.5 bytes a cycle. The loss has been
-reasoned about, not measured. Twelve demand misses at most, and far
-prefetches only while all ten D-cache MSHRs are busy, are likely too few
-lines in flight to cover 40 cycles of latency plus the fill and answer
-time at 16 bytes a cycle. A demand fill whose beats interleave with
-another assembled fill, or whose requester had an answer in the four
-cycles before, waits for an answer job, which adds five cycles to the two
-of an assembled fill.
+Neither phase reaches the specified 15.5 bytes a cycle. The testbench
+also prints where each phase's cycles go, and the causes below come from
+that profile of ``l2_bandwidth``.
+
+With reads alone, 12.83 of the 16 L2 MSHRs are busy on average, 10.80 of
+them waiting for data and 1.79 holding a fill in the fill buffer, so each
+line holds its MSHR for about 56 cycles. At that occupancy, 15.5 bytes a
+cycle needs about 13.5 MSHRs busy. The twelve demand misses of the two
+caches and the far prefetches, which allocate only while 4 MSHRs are free,
+cannot keep more than about 13 busy, and 584 far prefetches were dropped
+for want of an MSHR. The fill buffer's share comes from answers: 915 of
+the 1,043 demand fills were answered by jobs, on average 8.41 cycles after
+their last beat, against 2 cycles for the assembled fill. Beats of
+several fills interleave on the R channel, and the D-cache, which has ten
+of the twelve demand misses, accepts one line answer every four cycles,
+so jobs queue for its answer gap. A job used to hold the
+D-cache's pipe starts for two of its four cycles, and reads alone reached
+14.42 bytes a cycle then.
+
+With write-backs mixed in, 580 write-back lookups were refused, nearly
+all because the write-back buffer was busy or all six write IDs were
+waiting for their responses. The D-cache port offers its requests in
+order, so a refused write-back also holds back the reads behind it.
 
 Protocol models
 ---------------

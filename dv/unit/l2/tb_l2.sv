@@ -1102,4 +1102,53 @@ module tb_l2 #(
     end
   end
 
+  // where the cycles of each phase go, sampled before each rising edge
+  longint unsigned last_beat_cycle[L2_MSHRS];
+  longint unsigned profile_busy[2];
+  longint unsigned profile_waiting[2];
+  longint unsigned profile_buffered[2];
+  int unsigned profile_assembled[2];
+  int unsigned profile_jobs[2];
+  longint unsigned profile_job_wait[2];
+  int unsigned profile_prefetch_drops[2];
+  int unsigned profile_refused_writes[2];
+
+  always @(posedge clk) begin
+    int phase;
+    phase = -1;
+    if (bandwidth_mode && cycle > MixedStart - BandwidthWindow && cycle <= MixedStart) phase = 0;
+    if (bandwidth_mode && cycle > Cycles - BandwidthWindow && cycle <= Cycles) phase = 1;
+    if (dut.fill_buffer.line_done) last_beat_cycle[dut.fill_buffer.beat_mshr] = cycle;
+    if (phase >= 0) begin
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        if (dut.mshr_state[m] != dgf_l2_pkg::L2_MSHR_FREE) profile_busy[phase]++;
+        if (dut.mshr_state[m] == dgf_l2_pkg::L2_MSHR_WAIT) profile_waiting[phase]++;
+        if (dut.mshr_state[m] == dgf_l2_pkg::L2_MSHR_BUFFERED) profile_buffered[phase]++;
+      end
+      if (dut.buffer_bypass) profile_assembled[phase]++;
+      if (dut.fill_buffer.read_valid_q && dut.fill_buffer.read_last_q) begin
+        profile_jobs[phase]++;
+        profile_job_wait[phase] += cycle - last_beat_cycle[dut.fill_buffer.read_mshr_q];
+      end
+      if (dut.pipe.prefetch_drop) profile_prefetch_drops[phase]++;
+      if (dut.pipe.lookup && (dut.pipe.op_kind == dgf_l2_pkg::OP_PORT) &&
+          (dut.pipe.op_kind_q == MEM_WRITE_LINE) && !dut.pipe.accept &&
+          !(dut.pipe.write_miss && dut.pipe.victim_dirty)) begin
+        profile_refused_writes[phase]++;
+      end
+    end
+    if (bandwidth_mode && (cycle == MixedStart || cycle == Cycles)) begin
+      phase = (cycle == Cycles) ? 1 : 0;
+      $display(
+          "tb_l2: bandwidth %s profile: miss registers busy %0.2f on average (%0.2f waiting for data, %0.2f in the fill buffer), %0d lines answered from the assembler and %0d by jobs (%0.2f cycles after the last beat on average), %0d far prefetches dropped, %0d write-back lookups refused",
+          phase ? "with write-backs" : "reads only",
+          real'(profile_busy[phase]) / BandwidthWindow,
+          real'(profile_waiting[phase]) / BandwidthWindow,
+          real'(profile_buffered[phase]) / BandwidthWindow, profile_assembled[phase],
+          profile_jobs[phase],
+          (profile_jobs[phase] != 0) ? real'(profile_job_wait[phase]) / profile_jobs[phase] : 0.0,
+          profile_prefetch_drops[phase], profile_refused_writes[phase]);
+    end
+  end
+
 endmodule
