@@ -221,6 +221,9 @@ dgf_fpu                      28,526    32,985       0     44.6     0     222.2  
 dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
+dgf_l2's row is from its RTL before it was split into modules and before
+its data banks were given a registered port, which were not laid out.
+
 dgf_rename now meets hold at both corners with 17,219 cells added by repair,
 against 35,944 before.
 

@@ -92,15 +92,15 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.24 with the branch inside one block, before the other changes of this tree were merged | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
-| AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
+| AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
 | Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | On this tree's RTL, with the port delays on the clock tree at each corner: dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch pass with every net routed, no DRC violation and no negative slack; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's rename and issue-queue changes: dgf_rename, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. dgf_decode, the ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's and dgf_fpu's after this tree's timing changes and the others on older RTL; the routed netlists of dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch on this tree's RTL, and of dgf_rename, seven issue queues and dgf_issue_slots on the RTL before this tree's rename and queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | On this tree's RTL, with the port delays on the clock tree at each corner: dgf_intex, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch pass with every net routed, no DRC violation and no negative slack, and so did dgf_l2 on its RTL before its split and its registered bank port, which were not laid out; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's rename and issue-queue changes: dgf_rename, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. dgf_decode, the ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's and dgf_fpu's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_intex, dgf_l2 (before its split), dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch on this tree's RTL, and of dgf_rename, seven issue queues and dgf_issue_slots on the RTL before this tree's rename and queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles) with the core as it stood after the integer and FP timing changes and before the other changes of this tree, and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -134,7 +134,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
-| dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
+| dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
 The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires):
@@ -165,11 +165,11 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
-- The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, its progress runs have no store-set predictor, and a split store's HI pass in it may still wait for the ROB head to set a D bit, where the RTL now sets both D bits at the head only after both pages have been checked.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
-- rtl/l2/dgf_l2.sv (987 lines), rtl/dcache/dgf_dcache.sv (992) and rtl/rename/dgf_rename.sv (about 720) are past the requirements' guide of about 600 lines of logic and have not been split; dgf_lsu and its store queue were split.
+- rtl/dcache/dgf_dcache.sv (992 lines) and rtl/rename/dgf_rename.sv (about 720) are past the requirements' guide of about 600 lines of logic and have not been split; dgf_lsu and its store queue were split, and dgf_l2 into its tag pipe, MSHRs, data banks and response stages (the longest, rtl/l2/dgf_l2_pipe.sv, has 582 lines).
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
