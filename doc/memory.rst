@@ -1034,10 +1034,12 @@ a cycle that the pipe leaves free.
 The address, write enable and chip enable of each bank come from
 registers of that bank, which are loaded in the cycle before the access.
 The pipe loads them from its lookup decision, and the fill buffer from
-the beat that enters its write stage in that cycle. A bank that neither
-takes is loaded with the pipe's address and write enable, so the four
-banks' registers never hold the same function of their inputs, and
-synthesis cannot merge them into one driver of the 64 macros' pins. The
+the beat that enters its write stage in that cycle. Outside the pipe's
+accesses, only the bank of the beat's number is loaded with the fill
+buffer's address, whether or not its write is granted, and the other
+banks with the pipe's. The four banks' registers therefore never hold the
+same function of their inputs, and synthesis cannot merge them into one
+driver of the 64 macros' pins. The
 write data is not registered again, because the D-cache holds a
 write-back's data until its ready, which comes in the access cycle, and
 the write stage holds the beat.

@@ -61,8 +61,9 @@ module dgf_l2_banks
   logic [BEATS_PER_LINE-1:0][INDEX_W-1:0] addr_q;
   logic [BEATS_PER_LINE-1:0] pipe_q;
 
-  // a bank that neither the pipe nor the beat takes gets the pipe's fields. this keeps the four
-  // banks' registers different, so synthesis cannot merge them into one driver of all 64 macros
+  // outside the pipe's accesses only the beat's own bank takes the buffer's fields, granted or
+  // not. this keeps the four banks' registers different, so synthesis cannot merge them into
+  // one driver of all 64 macros
   always_comb begin
     for (int b = 0; b < BEATS_PER_LINE; b++) begin
       select_pipe[b] = pipe_valid || (buffer_beat != BeatWidth'(b));
