@@ -102,9 +102,13 @@ rtl/dcache/dgf_dcache.sv
 rtl/dcache/dgf_dcache_amo.sv
 rtl/dcache/dgf_dcache_drain.sv
 rtl/dcache/dgf_dcache_head.sv
+rtl/dcache/dgf_dcache_load.sv
+rtl/dcache/dgf_dcache_lookup.sv
 rtl/dcache/dgf_dcache_miss.sv
+rtl/dcache/dgf_dcache_pipe.sv
 rtl/dcache/dgf_dcache_prefetch.sv
 rtl/dcache/dgf_dcache_request.sv
+rtl/dcache/dgf_dcache_tag_port.sv
 rtl/dcache/dgf_dcache_victim.sv
 rtl/dcache/dgf_dcache_writeback.sv
 rtl/mmu/dgf_mmu.sv
