@@ -39,6 +39,7 @@ rtl/if/dgf_wb_if.sv
 rtl/fetch/dgf_fetch_pkg.sv
 rtl/icache/dgf_icache_pkg.sv
 rtl/decode/dgf_decode_pkg.sv
+rtl/rename/dgf_rename_pkg.sv
 rtl/issue/dgf_issue_pkg.sv
 rtl/fpu/dgf_fpu_pkg.sv
 rtl/lsu/dgf_lsu_pkg.sv
@@ -65,7 +66,9 @@ rtl/decode/dgf_decode_rvc.sv
 rtl/rename/dgf_rename.sv
 rtl/rename/dgf_rename_checkpoint.sv
 rtl/rename/dgf_rename_freelist.sv
+rtl/rename/dgf_rename_group.sv
 rtl/rename/dgf_rename_map.sv
+rtl/rename/dgf_rename_output.sv
 rtl/rename/dgf_rename_scoreboard.sv
 rtl/dispatch/dgf_dispatch.sv
 rtl/issue/dgf_issue.sv

@@ -20,8 +20,8 @@ bind dgf_rename dgf_rename_chk rename_checker (
     .fp_count         (fp_count),
     .r2_valid         (r2_valid),
     .r2_brmask        (r2_brmask),
-    .out_valid        (out_valid),
-    .out_brmask       (out_brmask),
+    .out_valid        (output_stage.out_valid),
+    .out_brmask       (output_stage.out_brmask),
     .save             (save_q),
     .save_tag         (save_tag_q)
 );
