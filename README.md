@@ -119,7 +119,7 @@ Sort loses most to the front end after its data-dependent mispredicts (empty aft
 
 ### Area and timing by unit
 
-Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. dgf_icache, dgf_dcache and dgf_rob were not synthesized alone again after this tree's changes (dgf_rob's event counters and dgf_icache's new TLB input are small).
+Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. dgf_icache and dgf_rob were not synthesized alone again after this tree's changes (dgf_rob's event counters and dgf_icache's new TLB input are small).
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
@@ -132,7 +132,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
 | dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
-| dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
+| dgf_dcache | 21,567 | 19 | 20,000 | -68.5 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
@@ -163,13 +163,13 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
 - The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration), dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider) and dgf_dcache by 68.5 ps (the prefetch bits of its miss registers), although the synthesis tool's layout estimate meets the clock for all three. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, its progress runs have no store-set predictor, and a split store's HI pass in it may still wait for the ROB head to set a D bit, where the RTL now sets both D bits at the head only after both pages have been checked.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
-- rtl/l2/dgf_l2.sv (987 lines), rtl/dcache/dgf_dcache.sv (992) and rtl/rename/dgf_rename.sv (about 720) are past the requirements' guide of about 600 lines of logic and have not been split; dgf_lsu and its store queue were split.
+- rtl/l2/dgf_l2.sv (987 lines) is past the requirements' guide of about 600 lines of logic and has not been split. dgf_lsu, its store queue, dgf_dcache and dgf_rename were split. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 60 are logic.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
