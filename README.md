@@ -169,7 +169,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, its progress runs have no store-set predictor, and a split store's HI pass in it may still wait for the ROB head to set a D bit, where the RTL now sets both D bits at the head only after both pages have been checked.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
-- rtl/l2/dgf_l2.sv (987 lines) is past the requirements' guide of about 600 lines of logic and has not been split. dgf_lsu, its store queue, dgf_dcache and dgf_rename were split. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 60 are logic.
+- rtl/l2/dgf_l2.sv (987 lines) is past the requirements' guide of about 600 lines of logic and has not been split. dgf_lsu, its store queue, dgf_dcache and dgf_rename were split. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 70 are logic.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
