@@ -227,7 +227,7 @@ module dgf_rename
       r2_renamed[slot].m = r2[slot].m;
       r2_renamed[slot].psrc1 = psrc[0];
       r2_renamed[slot].psrc2 = psrc[1];
-      // the one third source of the group is kept apart, see out_third
+      // the one third source of the group is kept apart, in r2_third_psrc
       r2_renamed[slot].psrc3 = '0;
       r2_renamed[slot].pdst = r2_pdst[slot];
       r2_renamed[slot].old_pdst = r2[slot].old_dep ? r2_pdst[r2[slot].old_slot] : r2[slot].old_pdst;
