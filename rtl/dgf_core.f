@@ -39,6 +39,7 @@ rtl/if/dgf_wb_if.sv
 rtl/fetch/dgf_fetch_pkg.sv
 rtl/icache/dgf_icache_pkg.sv
 rtl/decode/dgf_decode_pkg.sv
+rtl/rename/dgf_rename_pkg.sv
 rtl/issue/dgf_issue_pkg.sv
 rtl/fpu/dgf_fpu_pkg.sv
 rtl/lsu/dgf_lsu_pkg.sv
@@ -65,7 +66,9 @@ rtl/decode/dgf_decode_rvc.sv
 rtl/rename/dgf_rename.sv
 rtl/rename/dgf_rename_checkpoint.sv
 rtl/rename/dgf_rename_freelist.sv
+rtl/rename/dgf_rename_group.sv
 rtl/rename/dgf_rename_map.sv
+rtl/rename/dgf_rename_output.sv
 rtl/rename/dgf_rename_scoreboard.sv
 rtl/dispatch/dgf_dispatch.sv
 rtl/issue/dgf_issue.sv
@@ -102,9 +105,13 @@ rtl/dcache/dgf_dcache.sv
 rtl/dcache/dgf_dcache_amo.sv
 rtl/dcache/dgf_dcache_drain.sv
 rtl/dcache/dgf_dcache_head.sv
+rtl/dcache/dgf_dcache_load.sv
+rtl/dcache/dgf_dcache_lookup.sv
 rtl/dcache/dgf_dcache_miss.sv
+rtl/dcache/dgf_dcache_pipe.sv
 rtl/dcache/dgf_dcache_prefetch.sv
 rtl/dcache/dgf_dcache_request.sv
+rtl/dcache/dgf_dcache_tag_port.sv
 rtl/dcache/dgf_dcache_victim.sv
 rtl/dcache/dgf_dcache_writeback.sv
 rtl/mmu/dgf_mmu.sv
