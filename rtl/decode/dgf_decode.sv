@@ -306,6 +306,12 @@ module dgf_decode
     );
   end
 
+  // An upper immediate plus a sign-extended 12-bit one leaves the 32-bit range only from the
+  // lowest upper immediate with a negative addend, so fusion tests that instead of the sum.
+  function automatic logic pair_fits(logic [19:0] upper, logic negative);
+    return !(negative && (upper == 20'h80000));
+  endfunction
+
   // fusion, redirect and prediction
   always_comb begin
     logic [DECODE_WIDTH-1:0] second_half;
@@ -313,7 +319,7 @@ module dgf_decode
     macro_op_t op;
     logic [31:0] first_insn;
     logic [31:0] second_insn;
-    logic [32:0] combined;
+    logic [31:0] combined;
     logic fuse;
     fuse_e kind;
     logic [4:0] shift_amount;
@@ -400,9 +406,9 @@ module dgf_decode
           if ((first_insn[6:0] == 7'b0110111) && (second_insn[6:0] == 7'b0010011) &&
               (second_insn[14:12] == 3'b000) && (second_insn[11:7] == first_insn[11:7]) &&
               (second_insn[19:15] == first_insn[11:7]) && (first_insn[11:7] != '0)) begin
-            combined = {first_insn[31], first_insn[31:12], 12'b0} +
-                {{21{second_insn[31]}}, second_insn[31:20]};
-            if (combined[32] == combined[31]) begin
+            combined = {first_insn[31:12], 12'b0} +
+                {{20{second_insn[31]}}, second_insn[31:20]};
+            if (pair_fits(first_insn[31:12], second_insn[31])) begin
               fuse = 1'b1;
               kind = FUSE_LUI_ADDI;
             end
@@ -412,9 +418,9 @@ module dgf_decode
           if ((first_insn[6:0] == 7'b0010111) && (second_insn[6:0] == 7'b1100111) &&
               (second_insn[14:12] == 3'b000) && (second_insn[11:7] == first_insn[11:7]) &&
               (second_insn[19:15] == first_insn[11:7]) && (first_insn[11:7] != '0)) begin
-            combined = {first_insn[31], first_insn[31:12], 12'b0} +
-                {{21{second_insn[31]}}, second_insn[31:20]};
-            if (combined[32] == combined[31]) begin
+            combined = {first_insn[31:12], 12'b0} +
+                {{20{second_insn[31]}}, second_insn[31:20]};
+            if (pair_fits(first_insn[31:12], second_insn[31])) begin
               fuse = 1'b1;
               kind = FUSE_AUIPC_JALR;
             end
