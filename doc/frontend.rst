@@ -57,11 +57,12 @@ handshakes at each unit boundary.
      - 2
      - dgf_decode
      - Take the packet into the three-packet fetch buffer with the block's
-       prediction, read from the FTQ by index.
+       prediction, read from the FTQ by index, and mark its instruction
+       starts.
    * - D1
      - 3
      - dgf_decode
-     - Find instruction boundaries, join straddlers, pick four.
+     - Pick four by the start marks, join straddlers.
    * - D2
      - 4
      - dgf_decode
@@ -437,6 +438,59 @@ other cycle. The third place lets the buffer take a packet in every cycle
 in which each group finishes one, so such a run is decoded at the rate of
 fetch.
 
+Instruction starts are marked as a packet enters the buffer. Marking begins
+at the packet's first fetched halfword, or at the halfword after it when the
+packet before it ends in the lower half of a 32-bit instruction. From there
+every halfword starts an instruction unless it is the upper half of one, and
+the marks are then masked with the live halfwords. A faulting packet has one
+start, at its only live halfword. Whether the last packet taken ends in a
+lower half is kept in a register, which a clear resets. The packet that ends
+in a lower half cannot leave the buffer before the next packet arrives,
+because the pick waits for the upper half.
+
+Each place of the buffer keeps the flags below, oldest packet first. The
+halfwords, pc, target, FTQ index and fault cause stay in the ring place that
+the packet was written to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Flag
+     - Bits
+     - Content
+   * - start
+     - 16
+     - First halfword of every instruction that no group has taken yet.
+   * - record
+     - 16
+     - The halfword opens a conditional branch or a jalr, read from its
+       own bits.
+   * - tail
+     - 1
+     - The last instruction is 32-bit and begins on the last live halfword.
+   * - open
+     - 1
+     - The packet has a live halfword.
+   * - cut
+     - 1
+     - The block is predicted taken.
+   * - fault
+     - 1
+     - The fetch faulted.
+
+The pick in D1 takes the four lowest start marks of the two oldest packets
+in order. Two starts are one or two halfwords apart, so the next start is
+found from the marks alone, without the length of the instruction between
+them. A group ends after a branch record, a fault or a cut at the lower half
+of a 32-bit instruction, and before a 32-bit instruction whose upper half
+is not in the two packets read. Whether the group finishes each packet, and which marks it takes from
+a packet that stays, is found from the packets' start counts (up to five),
+their record flags and their tail bits, not from the four slots. The update
+of the flags, the present bits and the head pointer therefore waits for no
+slot, and a packet that stays loses the marks of the starts that the group
+took.
+
 A block is reported to the branch-free filter as holding a branch when any
 of its fetched halfwords could open a control transfer, wherever the
 instruction boundaries fall. The filter can thus miss a branch-free block,
@@ -467,23 +521,32 @@ registers and short logic:
   and fault cause once, into the ring place behind the packets present at
   the start of the cycle, and a head pointer names the place of the oldest
   packet. Only the present bits, the head pointer and the per-place flags
-  (live, wide and record for each halfword, cut and fault), kept oldest
-  first, follow the group.
-* The wide and record flags of each halfword are found when the packet
-  arrives, so the pick of four instructions in D1 walks one-hot positions
-  and decodes no halfword.
+  of the table under Decode, kept oldest first, follow the group.
+* Instruction starts are marked when the packet arrives, so the pick of four
+  instructions in D1 walks one-hot start marks and decodes no halfword, and
+  the buffer update is a mask of the marks taken.
 * D2 adds a jump offset to the pc bits below bit 21 (bit 32 for a fused
   auipc and jalr, bit 6 for the next pc) and takes the bits above from the
   packet pc, as is or plus or minus one, by the low carry and the offset
   sign.
 * Rename compares dispatch's taken count with the registered count of its
   valid output entries and puts that compare into ``ready`` last.
+* D2 fuses lui and addi, or auipc and jalr, when their two immediates fit in
+  32 bits. An upper immediate plus a sign-extended 12-bit one leaves that
+  range only when the upper immediate is 0x80000 and the addend negative, so
+  D2 tests these bits and does not wait for the sum.
 
 None of these changes what decode and rename deliver in any cycle. The
 aligner was compared with its earlier form in lockstep over 1.2 million
 random cycles of packets, stalls, holds and clears, and the split sums with
 the full 49-bit sums over 2 million random pcs and offsets, with no
-difference.
+difference. The aligner with start marks and the fit test of D2 were
+compared with the decode unit before them, two copies side by side with
+every output compared in every cycle, over 2 million random cycles with
+straddles into faulting and one-halfword packets, cuts, faults, redirects,
+stalls and clears, with no difference. The fit test also gives the same
+answer as the 33-bit sum for every pair of a 20-bit upper and a 12-bit
+immediate.
 
 The table gives the setup slack at the slow corner from ``make synth``,
 before and after these changes, for the whole core (ideal wires, and by
