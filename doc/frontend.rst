@@ -590,6 +590,41 @@ link). None starts in rename. The failing paths that start in rename's
 output stage run through dispatch into the issue queues (-150 ps at worst)
 and through the branch-record handshake into fetch (-89 ps at worst).
 
+With the buffer flags of that change, the loop from the oldest packet's live
+flags through the pick back into the flags still failed in the whole core.
+Marking the starts on arrival takes it out, as the table shows for
+``make synth`` at the slow corner with ideal wires. The figures before are
+those of the last runs with the earlier aligner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Build (``make synth``)
+     - Before
+     - After
+   * - dgf_core, fetch buffer flags (ps)
+     - -206.8 (148 end points)
+     - none failing
+   * - dgf_core, redirect link (ps)
+     - -188.8
+     - -103.6 (46 end points)
+   * - dgf_core, D2 register from the pick (ps)
+     - not in the ten worst
+     - -72.5 (23 end points)
+   * - dgf_decode alone, worst slack (ps)
+     - 78.2
+     - 26.8
+   * - dgf_decode alone, cells
+     - 22,195
+     - 22,112
+
+Alone, synthesis spends the time that the shorter loop frees on area, so the
+unit's worst slack stays in D2 and changes little. In the whole core the
+decode paths that fail start at the D2 register (decode, the redirect
+priority and compaction) and, for the fourth slot's upper halfword, at the
+flags through the pick of four.
+
 Fetch timing
 ------------
 
@@ -660,7 +695,7 @@ core's own counters by ``make measure``.
    * - ``straight_line``
      - Macro-ops a cycle on independent ALU instructions, half of them
        16-bit, none fused (target 4)
-     - 2.96 (10,324 in 3,486 cycles)
+     - 2.97 (10,324 in 3,480 cycles)
    * - ``interp``
      - jalr targets, other than returns, given by the indirect predictor in
        a switch-dispatched bytecode interpreter

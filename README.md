@@ -86,16 +86,16 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel's run in `make measure`; the later runs of `make measure` did not finish on this tree | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load, before this tree's changes | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
-| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
-| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, with the three-packet fetch buffer before the other changes of this tree were merged | at most 3, the bound of the three ALU pipes | `make measure` |
+| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles) on this tree; the loop's closing branch takes the rest | 4 | `make measure` |
+| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle (10,324 in 3,480 cycles) on this tree | at most 3, the bound of the three ALU pipes | `make measure` |
 | Loop of one fetch block, and matmul's inner loop of two blocks | 2.24 and 3.78 cycles a round on the core with the micro-BTB, before the other changes of this tree were merged (on the merged tree matmul's warm pass takes 22,054 cycles, against 39,077 before this tree, and core_ubtb_loop_rate still fails); the fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure`, `make test` (fetch, core_ubtb_loop_rate) |
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.24 with the branch inside one block, before the other changes of this tree were merged | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 505,820 (154 macros) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -322.8 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
@@ -125,7 +125,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 |---|---:|---:|---:|---:|
 | dgf_fetch | 29,191 | 20 | 30,000 | 57.3 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
-| dgf_decode | 22,153 | 0 | 22,000 | 67.3 |
+| dgf_decode | 22,112 | 0 | 22,000 | 26.8 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
@@ -141,16 +141,16 @@ The ten worst failing path groups of the whole core, by the register at the end 
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_intex.u_div.sum_q` | -309.4 | 71 |
-| `u_fpu.u_fp1.u_div.sum_q` | -307.2 | 62 |
-| `u_intex.u_div.quotient_minus_q` | -281.4 | 62 |
-| `u_fpu.u_fp1.u_div.root_minus_q` | -223.1 | 57 |
-| `u_l2.g_bank.data_ram.g_macro.g_row.g_column.tile.g_fakeram7_2048x39.macro` | -222.2 | 768 |
-| `u_fpu.u_fp1.u_div.carry_q` | -217.6 | 58 |
-| `u_decode.u_align.buffer_flags` | -206.8 | 148 |
-| `u_fpu.u_fp1.rnd_q` | -193.0 | 63 |
-| `u_issue.g_queue.u_queue.free` | -183.4 | 4 |
-| `u_issue.g_queue.u_queue.src_q` | -154.1 | 203 |
+| `u_fpu.u_fma.s4_sum_q` | -322.8 | 165 |
+| `u_fpu.u_fp1.u_div.sum_q` | -229.8 | 57 |
+| `u_l2.g_bank.data_ram.g_macro.g_row.g_column.tile.g_fakeram7_2048x39.macro` | -212.9 | 768 |
+| `u_fpu.u_fp1.rnd_q` | -212.5 | 33 |
+| `u_intex.u_div.sum_q` | -200.4 | 66 |
+| `u_issue.g_queue.u_queue.free` | -172.5 | 5 |
+| `u_intex.u_div.carry_q` | -153.1 | 65 |
+| `u_fpu.u_fma.s4_sign_q` | -145.7 | 1 |
+| `u_fpu.u_fp1.u_div.carry_q` | -143.7 | 54 |
+| `u_fetch.u_arrays.u_btb.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -128.7 | 83 |
 
 ## Known issues
 
@@ -162,8 +162,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is over the cell limit: 505,820 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and dgf_issue's queues about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 322.8 ps. The worst groups (timing table above) are fma's fourth stage, the FP and integer dividers' iterations, the L2 bank macros' inputs, fp1's rounding, the issue queues and the BTB macros' inputs. Decode's fetch-buffer flags no longer fail in the whole core (-206.8 and -280.5 ps in earlier runs, 148 end points), since instruction starts are marked as each packet enters the buffer and the pick of four and the buffer update read those marks; two earlier reworks of the aligner had made that loop worse (-566.7 and -377.5 ps) and were not kept. The decode paths that still fail in the whole core run from the D2 register through decode and the redirect priority into the redirect link (-103.6 ps, 46 end points, against -287.5 ps in a run with the start marks before fusion tested its immediates without their sum), the redirect pc and the output register, and from the fetch buffer's flags through the pick into the upper halfword of the fourth slot's D2 register (-72.5 ps, 23 end points). Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
