@@ -664,7 +664,9 @@ On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
 dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
 dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too. dgf_fetch has no
 routed netlist, and the layouts of dgf_rename and the issue queues came
-from the RTL before this release's rename and queue changes. Both checks were also run once on a netlist with a planted fault, and
+from the RTL before this release's rename and queue changes. dgf_decode's
+synthesized netlist was proved again after the fetch buffer's start marks
+and the fusion fit test (119 s, the time in the table). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -687,7 +689,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_decode
      - synthesized
-     - 159
+     - 119
      - equivalent
    * - dgf_rename
      - synthesized
