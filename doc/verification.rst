@@ -667,7 +667,9 @@ routed netlist, and the layouts of dgf_rename and the issue queues came
 from the RTL before this release's rename and queue changes. After dgf_l2
 was split into modules and its data banks were given a registered port,
 its synthesized netlist was proved again (47 s, the time in the table),
-and its routed netlist is the one of the RTL before those changes. Both checks were also run once on a netlist with a planted fault, and
+and its routed netlist is the one of the RTL before those changes. dgf_decode's
+synthesized netlist was proved again after the fetch buffer's start marks
+and the fusion fit test (119 s, the time in the table). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -690,7 +692,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_decode
      - synthesized
-     - 159
+     - 119
      - equivalent
    * - dgf_rename
      - synthesized
