@@ -80,6 +80,7 @@ module dgf_fetch
   kind_e p1_kind;
   target_t p1_target;
   logic p1_straddle;
+  logic [SLOTS-1:0] p1_settled;
 
   // branch-free filter
   logic filter_hit;
@@ -122,6 +123,8 @@ module dgf_fetch
   kind_e p2_kind;
   target_t p2_target;
   vaddr_t p2_target_pc;
+  logic [SLOTS-1:0] p2_settled_slots;
+  logic p2_settled;
 
   // a taken branch that straddles into the next block: that block follows as a stub whose exit is
   // at its first halfword, and takes the queue state of the block before it
@@ -183,8 +186,10 @@ module dgf_fetch
   logic records_full;
   brq_idx_t allocate_index;
   logic train_available;
+  logic train_quiet;
   logic train_read;
   logic train_data_valid;
+  logic train_data_quiet;
   logic train_taken;
   logic train_mispredicted;
   target_t train_target;
@@ -197,7 +202,6 @@ module dgf_fetch
   logic [TABLES-1:0][TAGGED_SET_W-1:0] tagged_write_set;
   logic [INDIRECT_SET_W-1:0] indirect_write_set;
   logic train_grant;
-  logic train_done;
 
   function automatic vaddr_t pc_of(target_t target);
     vaddr_t pc;
@@ -419,7 +423,8 @@ module dgf_fetch
       .kind          (p1_kind),
       .target        (p1_target),
       .straddle      (p1_straddle),
-      .indirect_hit  (p1_indirect_hit)
+      .indirect_hit  (p1_indirect_hit),
+      .settled       (p1_settled)
   );
 
   // branch-free filter
@@ -499,6 +504,7 @@ module dgf_fetch
       p2_btb_target      <= p1_target;
       p2_indirect_hit    <= p1_indirect_hit;
       p2_indirect_target <= indirect_entry.target;
+      p2_settled_slots   <= p1_settled;
     end
   end
 
@@ -525,6 +531,10 @@ module dgf_fetch
     p2_sequential_pc.addr = {p2_next_block, {FETCH_OFFSET_W{1'b0}}};
     p2_next_pc = p2_hit ? p2_target_pc : p2_sequential_pc;
   end
+
+  // a taken conditional exit whose record, when resolved as predicted, trains nothing
+  assign p2_settled = !p2_stub && p2_hit && !p2_straddle && (p2_kind == KIND_COND) &&
+      p2_settled_slots[p2_exit];
 
   // micro-btb check: p2 agrees only with a taken direct exit inside the block at the same exit and
   // target. Every other taken exit, and a micro-btb redirect that p2 does not take, overrides.
@@ -609,6 +619,7 @@ module dgf_fetch
 
   always_comb begin
     prediction.taken       = p2_exit_taken;
+    prediction.settled     = p2_settled;
     prediction.offset      = p2_stub ? '0 : p2_exit;
     prediction.target      = p2_stub ? stub_target : p2_target;
     prediction.hist        = p2_stub ? stub_hist : p2_hist;
@@ -683,12 +694,13 @@ module dgf_fetch
       .commit            (commit.valid & commit.record),
       .read_record       (read_record),
       .train_available   (train_available),
+      .train_quiet       (train_quiet),
       .train_read        (train_read),
       .train_data_valid  (train_data_valid),
+      .train_data_quiet  (train_data_quiet),
       .train_taken       (train_taken),
       .train_mispredicted(train_mispredicted),
-      .train_target      (train_target),
-      .train_done        (train_done)
+      .train_target      (train_target)
   );
 
   // training
@@ -701,12 +713,13 @@ module dgf_fetch
       .train_grant         (train_grant),
       .read_lookup         (t_lookup),
       .train_available     (train_available),
+      .train_quiet         (train_quiet),
       .train_read          (train_read),
       .record_valid        (train_data_valid),
+      .record_quiet        (train_data_quiet),
       .record              (read_record),
       .record_taken        (train_taken),
       .record_target       (train_target),
-      .train_done          (train_done),
       .redirect            (decode_redirect),
       .redirect_taken      (predict.redirect_taken),
       .redirect_call       (predict.redirect_call),

@@ -136,15 +136,16 @@ module dgf_fetch_ftq
     always_ff @(posedge prediction_clk) stored <= prediction;
 
     always_comb begin
-      entries[i].pc_invalid  = pc_invalid;
-      entries[i].pc          = pc;
-      entries[i].pred_valid  = pred_valid_q[i];
-      entries[i].pred_taken  = stored.taken;
-      entries[i].pred_offset = stored.offset;
-      entries[i].pred_target = stored.target;
-      entries[i].hist        = stored.hist;
-      entries[i].ras_pointer = stored.ras_pointer;
-      entries[i].ras_top     = stored.ras_top;
+      entries[i].pc_invalid   = pc_invalid;
+      entries[i].pc           = pc;
+      entries[i].pred_valid   = pred_valid_q[i];
+      entries[i].pred_taken   = stored.taken;
+      entries[i].pred_settled = stored.settled;
+      entries[i].pred_offset  = stored.offset;
+      entries[i].pred_target  = stored.target;
+      entries[i].hist         = stored.hist;
+      entries[i].ras_pointer  = stored.ras_pointer;
+      entries[i].ras_top      = stored.ras_top;
     end
   end
 

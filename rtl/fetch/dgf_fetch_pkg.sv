@@ -153,6 +153,7 @@ package dgf_fetch_pkg;
   // the prediction half of an entry, written in p2
   typedef struct packed {
     logic                 taken;
+    logic                 settled;
     offset_t              offset;
     target_t              target;
     hist_t                hist;
@@ -165,6 +166,7 @@ package dgf_fetch_pkg;
     target_t              pc;
     logic                 pred_valid;
     logic                 pred_taken;
+    logic                 pred_settled;
     offset_t              pred_offset;
     target_t              pred_target;
     hist_t                hist;

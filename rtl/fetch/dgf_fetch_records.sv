@@ -36,12 +36,13 @@ module dgf_fetch_records
     output record_t                                      read_record,
     // training, in order
     output logic                                         train_available,
+    output logic                                         train_quiet,
     input  logic                                         train_read,
     output logic                                         train_data_valid,
+    output logic                                         train_data_quiet,
     output logic                                         train_taken,
     output logic                                         train_mispredicted,
-    output target_t                                      train_target,
-    input  logic                                         train_done
+    output target_t                                      train_target
 );
 
   localparam int PointerWidth = BRQ_IDX_W + 1;
@@ -56,6 +57,8 @@ module dgf_fetch_records
   logic [BRQ_IDX_W-1:0] read_address;
   logic read_enable;
   logic [TARGET_W+1:0] outcome;
+  logic [BRQ_DEPTH-1:0] settled;
+  logic allocate_settled;
 
   always_comb begin
     commit_count = '0;
@@ -119,8 +122,13 @@ module dgf_fetch_records
   end
 
   // a record taken but not yet written counts as allocated
-  assign full           = (tail - head + pointer_t'(pending)) == pointer_t'(BRQ_DEPTH);
+  assign full = (tail - head + pointer_t'(pending)) == pointer_t'(BRQ_DEPTH);
   assign allocate_index = tail[BRQ_IDX_W-1:0] + BRQ_IDX_W'(pending);
+
+  // the record of the block's settled exit
+  assign allocate_settled = pending_entry.pred_settled &&
+      (allocate_record.offset == pending_entry.pred_offset) && !allocate_record.jalr &&
+      !allocate_record.straddle;
 
   // history of each record, kept in flops so a mispredict repairs it in its own cycle
   hist_t record_hist[BRQ_DEPTH];
@@ -147,6 +155,20 @@ module dgf_fetch_records
     assign record_end[r]  = end_bits;
   end
 
+  // A record of a settled exit would write the arrays with what they hold, so when it resolves as
+  // predicted it skips the array read and leaves as soon as the record is read. A mispredict clears
+  // the flag.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled <= '0;
+    end else if (allocate) begin
+      settled[tail[BRQ_IDX_W-1:0]] <= allocate_settled;
+    end else if (mispredict) begin
+      settled[resolve_index] <= 1'b0;
+    end
+  end
+
+  assign train_quiet     = settled[read_next[BRQ_IDX_W-1:0]];
   assign resolve_hist    = record_hist[resolve_index];
   assign resolve_end     = record_end[resolve_index];
   assign train_available = (read_next != committed) && !mispredict;
@@ -193,6 +215,7 @@ module dgf_fetch_records
       read_next        <= '0;
       head             <= '0;
       train_data_valid <= 1'b0;
+      train_data_quiet <= 1'b0;
     end else begin
       if (flush) begin
         tail <= committed + pointer_t'(commit_count);
@@ -205,10 +228,12 @@ module dgf_fetch_records
       end
       committed        <= committed + pointer_t'(commit_count);
       train_data_valid <= train_read && !mispredict;
+      train_data_quiet <= train_read && !mispredict && train_quiet;
       if (train_read && !mispredict) begin
         read_next <= read_next + 1'b1;
       end
-      if (train_done) begin
+      // the training stage holds all it needs once the record is read
+      if (train_data_valid) begin
         head <= head + 1'b1;
       end
     end

@@ -17,7 +17,8 @@ module dgf_fetch_resolve
     output kind_e                          kind,
     output target_t                        target,
     output logic                           straddle,
-    output logic                           indirect_hit
+    output logic                           indirect_hit,
+    output logic            [   SLOTS-1:0] settled
 );
 
   candidate_t [BTB_SLOTS-1:0] candidates;
@@ -36,6 +37,8 @@ module dgf_fetch_resolve
     block_t block;
     logic [TABLES-1:0] table_hit;
     int provider;
+    int alternate;
+    logic alternate_taken;
     block = block_start[TARGET_W-1:OFFSET_W];
 
     // btb hits
@@ -78,13 +81,30 @@ module dgf_fetch_resolve
     end
 
     // longest matching table provides the direction
-    provider = -1;
+    provider  = -1;
+    alternate = -1;
     for (int t = 0; t < TABLES; t++) begin
       table_hit[t] = tagged_rows[t].tag == lookup.tagged_tag[t];
-      if (table_hit[t]) provider = t;
+      if (table_hit[t]) begin
+        alternate = provider;
+        provider  = t;
+      end
     end
     for (int s = 0; s < SLOTS; s++) begin
       direction[s] = (provider >= 0) ? tagged_rows[provider[1:0]].counter[s][2] : bimodal_row[s][1];
+    end
+
+    // slots whose taken training would write back what was read: the counter saturated, and the
+    // useful bit set or left alone because the alternate agrees
+    for (int s = 0; s < SLOTS; s++) begin
+      alternate_taken = (alternate >= 0) ? tagged_rows[alternate[1:0]].counter[s][2] :
+          bimodal_row[s][1];
+      if (provider >= 0) begin
+        settled[s] = (tagged_rows[provider[1:0]].counter[s] == 3'd7) &&
+            (tagged_rows[provider[1:0]].useful || alternate_taken);
+      end else begin
+        settled[s] = bimodal_row[s] == 2'd3;
+      end
     end
 
     indirect_hit = !gated && (indirect_entry.tag == lookup.indirect_tag);

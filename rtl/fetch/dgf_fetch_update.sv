@@ -12,15 +12,16 @@ module dgf_fetch_update
     output lookup_t                                                read_lookup,
     // committed branch records, in order
     input  logic                                                   train_available,
+    input  logic                                                   train_quiet,
     output logic                                                   train_read,
     input  logic                                                   record_valid,
+    input  logic                                                   record_quiet,
     // the repair state of a record is not trained
     /* verilator lint_off UNUSEDSIGNAL */
     input  record_t                                                record,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                   record_taken,
     input  target_t                                                record_target,
-    output logic                                                   train_done,
     // decode redirects, which fix the btb
     input  logic                                                   redirect,
     input  logic                                                   redirect_taken,
@@ -61,6 +62,7 @@ module dgf_fetch_update
   target_t fix_end;
   target_t fix_target;
   logic a_issued;
+  logic record_load;
   logic t_valid;
   logic t_writing;
   logic t_free_next;
@@ -73,7 +75,8 @@ module dgf_fetch_update
   logic indirect_write_raw;
 
   // training: a record is read, waits in t for an array read slot, and writes the arrays from w
-  // in the cycle after its read
+  // in the cycle after its read. A quiet record is dropped as it is read, so it needs no room in t
+  // and can follow any read in the next cycle.
   assign read_lookup = lookup_of(t_item.block, t_item.hist, !t_item.from_decode);
   assign write_lookup = lookup_of(w_item.block, w_item.hist, !w_item.from_decode);
   assign btb_write_set = write_lookup.btb_set;
@@ -82,7 +85,8 @@ module dgf_fetch_update
   assign indirect_write_set = write_lookup.indirect_set;
   assign t_free_next = !t_valid || train_grant;
   assign fix_load = fix_valid && !a_issued && t_free_next;
-  assign train_read = train_available && !a_issued && !fix_valid && t_free_next;
+  assign train_read = train_available && !fix_valid && (train_quiet || (!a_issued && t_free_next));
+  assign record_load = record_valid && !record_quiet;
 
   // a waiting fix hurries the item ahead of it, so that jumps missed close together keep their fixes
   // and an item goes first whenever fetch is far ahead, because a lost launch then costs decode
@@ -102,9 +106,9 @@ module dgf_fetch_update
       t_wait    <= '0;
       fix_valid <= 1'b0;
     end else begin
-      a_issued  <= train_read;
+      a_issued  <= train_read && !train_quiet;
       t_writing <= train_grant;
-      if (record_valid || fix_load) t_valid <= 1'b1;
+      if (record_load || fix_load) t_valid <= 1'b1;
       else if (train_grant) t_valid <= 1'b0;
       if (!t_valid || train_grant) t_wait <= '0;
       else if (t_wait != 2'(WaitLimit)) t_wait <= t_wait + 1'b1;
@@ -119,7 +123,7 @@ module dgf_fetch_update
 
   dgf_clock_gate u_t_gate (
       .clk        (clk),
-      .enable     (record_valid || fix_load),
+      .enable     (record_load || fix_load),
       .test_enable(1'b0),
       .gated_clk  (t_clk)
   );
@@ -141,7 +145,7 @@ module dgf_fetch_update
   always_ff @(posedge w_clk) w_item <= t_item;
 
   always_ff @(posedge t_clk) begin
-    if (record_valid) begin
+    if (record_load) begin
       t_item.from_decode <= 1'b0;
       t_item.remove <= 1'b0;
       t_item.block <= record.block;
@@ -207,7 +211,5 @@ module dgf_fetch_update
       replace_way <= replace_way + 1'b1;
     end
   end
-
-  assign train_done = t_writing && !w_item.from_decode;
 
 endmodule
