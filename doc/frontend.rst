@@ -276,10 +276,10 @@ matmul's warm pass over its 8,000 inner rounds, outer loops included.
      - 1
    * - Loop of one block on the core, cycles a round (``make measure``,
        ``straddle_loop``)
-     - 2.24
+     - 1.35
      - 1
    * - matmul on the core, cycles an inner round (``make measure``)
-     - 3.78
+     - 2.75
      - 2
 
 The eight integer kernels reach the IPC below with the micro-BTB
@@ -312,12 +312,21 @@ cycles.
    * - All eight (target 1.4)
      - 1.07
 
-On the core a loop of one block needs two reads of the predictor arrays a
-round, one for its block and one to train its branch record, and the
-arrays have one read port, so it cannot run at one round a cycle.
-matmul's inner loop has seven instructions, and its ``bne`` is the first
-instruction of the next block, so a round reads the arrays for two blocks
-and trains one record, three reads in all.
+Traced on the core, a loop of one block launches a block in every cycle
+once its branch is settled, because its records then take no array read
+(see Arrays and history). Before that rule each record took a read and
+could be read only every other cycle, so a round took two cycles and the
+record queue was full in every other cycle. The loop's figure in
+``straddle_loop`` is above one because of the start of the run: the first
+rounds after the loop is entered mispredict in the direction predictor. A
+hand-run program that counted event 1 around two runs of the loop saw 6
+mispredicts in a run of 400 rounds (465 cycles) and 7 in a run of 1,200
+(1,270 cycles), the exit included.
+
+In this build matmul's inner loop of seven instructions lies inside one
+fetch block. In its warm pass the FTQ holds 10.8 blocks on average and the
+record queue is never full (traced on the core), so the inner round is held
+in the back end, not by fetch.
 
 Arrays and history
 ------------------
@@ -401,8 +410,26 @@ train takes the read ahead of P0 when P0 has no block to launch, when the
 FTQ holds eight blocks or more, or when it has waited three cycles. At
 eight blocks fetch is far enough ahead of decode that a lost launch costs
 nothing, while a record that waits keeps its place in the record queue and
-can stall decode. A loop of one block therefore needs two array reads a
-round at the core, one for its block and one for its record.
+can stall decode.
+
+Most records would write back what the arrays already hold, and these skip
+the array read. In P1 every halfword of the block is marked settled when a
+taken training of a conditional branch there would change no array: the
+provider's counter is 7 and its useful bit is set or the alternate
+prediction is taken, or, with no provider, the bimodal counter is 3. P2
+writes the mark of a taken conditional exit that does not straddle into
+the FTQ entry, and the record of that exit copies it when it is allocated.
+A mispredict of the record clears it. A settled record is read from the
+record RAM like any other, which keeps the flush history and the events,
+but it does not enter the training stage and takes no array read, and the
+next record can be read in the following cycle. A record leaves the queue
+in the cycle after it is read, settled or not, because the training stage
+then holds all that it needs.
+
+The mark is taken at prediction, which is the length of the pipeline
+before the record trains. A record can therefore skip an update that an
+older record has made necessary in between, and every record predicted
+before its counter saturated still takes its read.
 
 Decode
 ------
@@ -545,7 +572,8 @@ prediction or the cycle in which it is made:
   P2 register loaded with the P1 block address plus one.
 
 The table gives the figures of ``make synth SYNTH_UNITS=dgf_fetch`` at the
-slow corner before the micro-BTB and after it with these changes.
+slow corner before the micro-BTB, after it with these changes, and after
+settled branch records skip their training read.
 
 .. list-table::
    :header-rows: 1
@@ -563,6 +591,10 @@ slow corner before the micro-BTB and after it with these changes.
      - 29,191
      - 20
      - 57.3
+   * - With settled branch records
+     - 29,630
+     - 20
+     - 79.1
 
 Events
 ------
@@ -611,7 +643,7 @@ core's own counters by ``make measure``.
        that straddles two blocks, against the same loop inside one block
        (400 rounds each; limit 2.5 cycles a round, and no more than the
        loop inside one block)
-     - 2.40 against 2.24
+     - 2.17 against 1.35
 
 A straddling branch is never held in the micro-BTB, so its loop still
 needs two blocks a round, while the loop inside one block runs from the

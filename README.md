@@ -88,8 +88,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
 | Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, with the three-packet fetch buffer before the other changes of this tree were merged | at most 3, the bound of the three ALU pipes | `make measure` |
-| Loop of one fetch block, and matmul's inner loop of two blocks | 2.24 and 3.78 cycles a round on the core with the micro-BTB, before the other changes of this tree were merged (on the merged tree matmul's warm pass takes 22,054 cycles, against 39,077 before this tree, and core_ubtb_loop_rate still fails); the fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure`, `make test` (fetch, core_ubtb_loop_rate) |
-| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.24 with the branch inside one block, before the other changes of this tree were merged | none stated | `make measure` |
+| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop (2.21 before settled records skipped their training read), and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles, against 22,054 before); traced on the core, the one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, so core_ubtb_loop_rate still fails. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate) |
+| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.35 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
@@ -123,7 +123,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
-| dgf_fetch | 29,191 | 20 | 30,000 | 57.3 |
+| dgf_fetch | 29,630 | 20 | 30,000 | 79.1 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
 | dgf_decode | 22,153 | 0 | 22,000 | 67.3 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
@@ -157,12 +157,11 @@ The ten worst failing path groups of the whole core, by the register at the end 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
 - The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul, before the merge, to the branch record queue (36.9%). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
-- The micro-BTB launches a block a cycle in the fetch unit's own testbench, but on the core a loop of one block took 2.24 cycles a round against one, and matmul's inner loop, which spans two blocks, 3.78 against its load-pipe bound of two (`make measure` with the micro-BTB, before the other changes of this tree were merged). Training and lookup share the predictor arrays' one read port, so each round also spends a read on its branch record. core_ubtb_loop_rate and core_ubtb_disagree fail on these rates and are listed in `dv/known_failures.txt`.
-- straddle_loop's loop closed by a straddling branch (2.40 cycles a round) is slower than the same loop inside one block (2.24), because the micro-BTB holds no straddling branch (`make measure`).
-- Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
+- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. matmul's warm pass changed little (21,984 cycles against 22,054), because its front end is ahead. In a trace of its warm pass the FTQ holds 10.8 blocks on average and the record queue is never full, so its loss lies in the back end. core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
+- straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. The settled branch records add 439 cells to dgf_fetch alone (29,630, `make synth SYNTH_UNITS=dgf_fetch`); the whole core was not synthesized again. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
