@@ -30,5 +30,9 @@ bind dgf_fetch dgf_fetch_chk u_fetch_checker (
     .ubtb_valid        (u_ubtb.valid),
     .ubtb_entries      (u_ubtb.entries),
     .ubtb_redirect     (events.ubtb_redirect),
-    .ubtb_override     (events.ubtb_override)
+    .ubtb_override     (events.ubtb_override),
+    .train_data_valid  (train_data_valid),
+    .train_data_quiet  (train_data_quiet),
+    .train_load        (u_update.record_load),
+    .train_busy        (u_update.t_valid)
 );

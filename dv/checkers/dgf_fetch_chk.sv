@@ -33,7 +33,11 @@ module dgf_fetch_chk
     input logic        [UBTB_ENTRIES-1:0] ubtb_valid,
     input ubtb_entry_t [UBTB_ENTRIES-1:0] ubtb_entries,
     input logic                           ubtb_redirect,
-    input logic                           ubtb_override
+    input logic                           ubtb_override,
+    input logic                           train_data_valid,
+    input logic                           train_data_quiet,
+    input logic                           train_load,
+    input logic                           train_busy
 );
 
   // icache handshake
@@ -67,6 +71,19 @@ module dgf_fetch_chk
   a_record_full :
   assert property (@(posedge clk) disable iff (!rst_n) records_full |-> ((record_ready & record_valid) == '0))
   else $error("branch record taken while the queue is full");
+
+  // a record read for training finds the training stage free, and a settled one never enters it
+  a_train_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) train_load |-> !train_busy)
+  else $error("branch record loaded over a waiting training item");
+
+  a_train_quiet_skips :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (train_data_valid && train_data_quiet) |-> !train_load)
+  else $error("settled branch record entered the training stage");
+
+  c_train_quiet :
+  cover property (@(posedge clk) disable iff (!rst_n) train_data_valid && train_data_quiet);
 
   // a gated block reads no predictor array
   a_gated_quiet :
