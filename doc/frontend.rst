@@ -324,9 +324,9 @@ mispredicts in a run of 400 rounds (465 cycles) and 7 in a run of 1,200
 (1,270 cycles), the exit included.
 
 In this build matmul's inner loop of seven instructions lies inside one
-fetch block. In its warm pass the FTQ holds 10.8 blocks on average and the
-record queue is never full (traced on the core), so the inner round is held
-in the back end, not by fetch.
+fetch block. Its warm pass loses no dispatch slot to the record queue
+(``make measure``, slot events), and its inner round stays above two
+cycles because the loop's exit mispredicts every 20 rounds.
 
 Arrays and history
 ------------------

@@ -88,7 +88,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
 | Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, with the three-packet fetch buffer before the other changes of this tree were merged | at most 3, the bound of the three ALU pipes | `make measure` |
-| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop (2.21 before settled records skipped their training read), and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles, against 22,054 before); traced on the core, the one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, so core_ubtb_loop_rate still fails. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate) |
+| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop (2.21 before settled records skipped their training read), and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles, against 22,054 before). Traced on the core, the one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, so core_ubtb_loop_rate still fails. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate) |
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.35 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
@@ -107,15 +107,15 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 ### Dispatch slots by kernel
 
-Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. The table was taken with the slot events before the other changes of this tree were merged: all four turns of crc32, sort and matmul ran, and the classes of each add up to exactly four times its cycles. The turn runs of `make measure` did not finish on the merged tree, so the other five kernels have no breakdown yet.
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. The rows of sort and crc32 were taken with the slot events before the other changes of this tree were merged, and the row of matmul on this tree after settled branch records skip their training read: all four turns of each ran, and the classes of each add up to exactly four times its cycles. The turn runs of `make measure` did not finish on the merged tree, so the other five kernels have no breakdown yet.
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | sort | 55,649 | 0.64 | 35.1% | 18.9% | 32.7% | 27.5% | 0.0% | 4.7% (ST 4.2%, LD 0.5%) | 82.7 |
 | crc32 | 16,425 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.1% (ALU0 53.5%, ALU1 8.4%, ALU-BR 0.1%, ST 0.1%) | 0.3 |
-| matmul | 37,244 | 1.58 | 44.5% | 5.0% | 7.0% | 11.5% | 0.0% | 37.0% (branch records 36.9%) | 7.2 |
+| matmul | 21,984 | 2.68 | 75.7% | 8.7% | 11.8% | 12.3% | 0.0% | 0.1% (LD 0.1%) | 7.2 |
 
-Sort loses most to the front end after its data-dependent mispredicts (empty after a redirect, then empty). crc32's ALU queues fill behind its loop-carried chain through the table load, and a group that finds both twins full is counted against ALU0, the first queue checked. Matmul lost 36.9% of its slots while decode held a group for a free entry of the 32-entry branch record queue, which frees entries only at commit. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints.
+Sort loses most to the front end after its data-dependent mispredicts (empty after a redirect, then empty). crc32's ALU queues fill behind its loop-carried chain through the table load, and a group that finds both twins full is counted against ALU0, the first queue checked. Matmul lost 36.9% of its slots to the branch record queue before the merge, and loses none now that records leave the queue once read. Its losses are the empty slots around its inner loop's mispredicted exit. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints.
 
 ### Area and timing by unit
 
@@ -156,8 +156,8 @@ The ten worst failing path groups of the whole core, by the register at the end 
 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
-- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul, before the merge, to the branch record queue (36.9%). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
-- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. matmul's warm pass changed little (21,984 cycles against 22,054), because its front end is ahead. In a trace of its warm pass the FTQ holds 10.8 blocks on average and the record queue is never full, so its loss lies in the back end. core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
+- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul to the mispredicted exit of its inner loop (11.8% of its slots empty after a redirect, and none lost to the branch record queue, against 36.9% before the merge). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
+- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. matmul's warm pass changed little (21,984 cycles against 22,054). Its slot events show no slot lost to the record queue any more (36.9% before the merge), and the rest goes to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions, 11.8% of the slots empty after a redirect and 12.3% otherwise empty). core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
