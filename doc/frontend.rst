@@ -322,6 +322,8 @@ rounds after the loop is entered mispredict in the direction predictor. A
 hand-run program that counted event 1 around two runs of the loop saw 6
 mispredicts in a run of 400 rounds (465 cycles) and 7 in a run of 1,200
 (1,270 cycles), the exit included.
+The loop of two blocks in ``ubtb_loop_rate`` takes 2,005 cycles for 1,000
+rounds when run by hand, as the difference of its long and short runs.
 
 In this build matmul's inner loop of seven instructions lies inside one
 fetch block. Its warm pass loses no dispatch slot to the record queue

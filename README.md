@@ -157,7 +157,7 @@ The ten worst failing path groups of the whole core, by the register at the end 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
 - The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul to the mispredicted exit of its inner loop (11.8% of its slots empty after a redirect, and none lost to the branch record queue, against 36.9% before the merge). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
-- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. matmul's warm pass changed little (21,984 cycles against 22,054). Its slot events show no slot lost to the record queue any more (36.9% before the merge), and the rest goes to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions, 11.8% of the slots empty after a redirect and 12.3% otherwise empty). core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
+- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. Its loop of two blocks, run by hand in a copy of the program without the first three checks, takes 2,005 cycles for 1,000 rounds, within its range of 2,000 to 2,016. matmul's warm pass changed little (21,984 cycles against 22,054). Its slot events show no slot lost to the record queue any more (36.9% before the merge), and the rest goes to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions, 11.8% of the slots empty after a redirect and 12.3% otherwise empty). core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
