@@ -317,8 +317,8 @@ once its branch is settled, because its records then take no array read
 (see Arrays and history). Before that rule each record took a read and
 could be read only every other cycle, so a round took two cycles and the
 record queue was full in every other cycle. The loop's figure in
-``straddle_loop`` is above one because of the start of the run: the first
-rounds after the loop is entered mispredict in the direction predictor. A
+``straddle_loop`` is above one because the first rounds after the loop is
+entered mispredict in the direction predictor. A
 hand-run program that counted event 1 around two runs of the loop saw 6
 mispredicts in a run of 400 rounds (465 cycles) and 7 in a run of 1,200
 (1,270 cycles), the exit included.
@@ -416,9 +416,10 @@ can stall decode.
 
 Most records would write back what the arrays already hold, and these skip
 the array read. In P1 every halfword of the block is marked settled when a
-taken training of a conditional branch there would change no array: the
-provider's counter is 7 and its useful bit is set or the alternate
-prediction is taken, or, with no provider, the bimodal counter is 3. P2
+taken training of a conditional branch there would change no array. That
+is the case when the provider's counter is 7 and its useful bit is set or
+the alternate prediction is taken, or, with no provider, when the bimodal
+counter is 3. P2
 writes the mark of a taken conditional exit that does not straddle into
 the FTQ entry, and the record of that exit copies it when it is allocated.
 A mispredict of the record clears it. A settled record is read from the
@@ -428,8 +429,8 @@ next record can be read in the following cycle. A record leaves the queue
 in the cycle after it is read, settled or not, because the training stage
 then holds all that it needs.
 
-The mark is taken at prediction, which is the length of the pipeline
-before the record trains. A record can therefore skip an update that an
+The mark is taken at prediction, the length of the pipeline before the
+record trains. A record can therefore skip an update that an
 older record has made necessary in between, and every record predicted
 before its counter saturated still takes its read.
 
