@@ -37,9 +37,8 @@ module dgf_fpu_div
   localparam int EstimateW = 8;
   localparam int EstimateTop = 58;
   localparam int IndexW = 4;
-  localparam int Candidates = 5;
-  localparam int CyclesD = 14;
-  localparam int CyclesS = 7;
+  localparam int StepsD = 28;
+  localparam int StepsS = 14;
   localparam int SlotDelay = 4;
   localparam int HalfW = ResW / 2;
 
@@ -73,7 +72,7 @@ module dgf_fpu_div
   fpu_tag_t tag_q;
   logic granted_q;
   logic [1:0] slot_count_q;
-  logic [3:0] count_q;
+  logic [4:0] count_q;
 
   logic sqrt_q;
   fp_fmt_e fmt_q;
@@ -113,7 +112,7 @@ module dgf_fpu_div
 
   assign busy = state_q != DIV_IDLE;
   assign request = !granted_q && !killed &&
-      ((state_q == DIV_ITER && count_q <= 4'd1) || state_q == DIV_REM || state_q == DIV_FIX ||
+      ((state_q == DIV_ITER && count_q <= 5'd1) || state_q == DIV_REM || state_q == DIV_FIX ||
        state_q == DIV_NORM || state_q == DIV_DONE);
   assign request_pdst = tag_q.pdst;
   assign present = state_q == DIV_DONE && granted_q && slot_count_q == '0 && !killed;
@@ -243,80 +242,27 @@ module dgf_fpu_div
     end
   end
 
-  // two overlapped radix-4 steps a cycle on a carry-save residual: the second digit is
-  // chosen for every possible first digit while the first one is selected
+  // one radix-4 step a cycle on a carry-save residual
   root_pair_t pair;
-  logic [IndexW-1:0] divisor_index;
-  estimate_t first_estimate;
   digit_t table_digit;
-  digit_t first_digit;
-  digit_t second_digit;
-  digit_t [Candidates-1:0] second_candidate;
-  logic [Candidates-1:0][IndexW-1:0] guess_index;
-  root_pair_t chosen_pair;
-  csa_t first;
-  csa_t second;
-  root_pair_t second_pair;
+  digit_t digit;
+  csa_t step;
+  root_pair_t next_pair;
 
   assign pair = '{root: root_q, root_minus: root_minus_q};
-  assign divisor_index = divisor_q[Frac-:IndexW];
-  assign first_estimate = residual_estimate(
-      sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW]
-  );
 
-  dgf_srt_digit u_first (
-      .estimate(first_estimate),
-      .index   (sqrt_q ? root_index(root_q) : divisor_index),
+  dgf_srt_digit u_digit (
+      .estimate(residual_estimate(sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW])),
+      .index   (sqrt_q ? root_index(root_q) : divisor_q[Frac-:IndexW]),
       .digit   (table_digit)
   );
 
   // the first root digit comes from the operand, because the table needs a root within a
   // quarter of the result
-  assign first_digit = first_q ? first_root_digit_q : table_digit;
-
-  for (genvar c = 0; c < Candidates; c++) begin : g_candidate
-    localparam digit_t Guess = digit_t'(c - 2);
-    // a guess needs only the leading bits of its residual
-    /* verilator lint_off UNUSEDSIGNAL */
-    res_t guess_term;
-    csa_t guess;
-    /* verilator lint_on UNUSEDSIGNAL */
-    estimate_t guess_estimate;
-    assign guess_term = step_term(Guess, sqrt_q, divisor_q, pair, mask_q);
-    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
-    // only the leading bits of each guessed root are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    root_pair_t guess_pair;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign guess_pair = convert(Guess, pair, mask_q);
-    assign guess_index[c] = sqrt_q ? root_index(guess_pair.root) : divisor_index;
-    assign guess_estimate = residual_estimate(
-        guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
-    );
-    dgf_srt_digit u_second (
-        .estimate(guess_estimate),
-        .index(guess_index[c]),
-        .digit(second_candidate[c])
-    );
-  end
-
-  always_comb begin
-    res_t first_term;
-    res_t second_term;
-    case (first_digit)
-      -3'sd2:  second_digit = second_candidate[0];
-      -3'sd1:  second_digit = second_candidate[1];
-      3'sd1:   second_digit = second_candidate[3];
-      3'sd2:   second_digit = second_candidate[4];
-      default: second_digit = second_candidate[2];
-    endcase
-    chosen_pair = convert(first_digit, pair, mask_q);
-    first_term = step_term(first_digit, sqrt_q, divisor_q, pair, mask_q);
-    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
-    second_term = step_term(second_digit, sqrt_q, divisor_q, chosen_pair, mask_q >> 2);
-    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
-    second_pair = convert(second_digit, chosen_pair, mask_q >> 2);
-  end
+  assign digit = first_q ? first_root_digit_q : table_digit;
+  assign step = csa(sum_q << 2, carry_q << 2, step_term(digit, sqrt_q, divisor_q, pair, mask_q),
+                    digit > 0);
+  assign next_pair = convert(digit, pair, mask_q);
 
   // init: a dividend below the divisor is halved rather than quartered, so every quotient
   // lies in [1/4, 1/2)
@@ -396,7 +342,7 @@ module dgf_fpu_div
         DIV_IDLE: if (start) state_q <= DIV_PREP;
         DIV_PREP: state_q <= prep_is_special ? DIV_DONE : DIV_INIT;
         DIV_INIT: state_q <= DIV_ITER;
-        DIV_ITER: if (count_q == 4'd1) state_q <= DIV_REM;
+        DIV_ITER: if (count_q == 5'd1) state_q <= DIV_REM;
         DIV_REM:  state_q <= DIV_FIX;
         DIV_FIX:  state_q <= DIV_NORM;
         DIV_NORM: state_q <= DIV_DONE;
@@ -436,7 +382,7 @@ module dgf_fpu_div
         b_q.mant <= prep_b_mant;
       end
       DIV_INIT: begin
-        count_q <= (fmt_q == FMT_D) ? 4'(CyclesD) : 4'(CyclesS);
+        count_q <= (fmt_q == FMT_D) ? 5'(StepsD) : 5'(StepsS);
         mask_q <= RootW'(1) << (Frac - 2);
         carry_q <= '0;
         root_minus_q <= '0;
@@ -455,13 +401,13 @@ module dgf_fpu_div
         end
       end
       DIV_ITER: begin
-        sum_q <= second.sum_word;
-        carry_q <= second.carry_word;
-        root_q <= second_pair.root;
-        root_minus_q <= second_pair.root_minus;
-        mask_q <= mask_q >> 4;
+        sum_q <= step.sum_word;
+        carry_q <= step.carry_word;
+        root_q <= next_pair.root;
+        root_minus_q <= next_pair.root_minus;
+        mask_q <= mask_q >> 2;
         first_q <= 1'b0;
-        count_q <= count_q - 4'd1;
+        count_q <= count_q - 5'd1;
       end
       DIV_REM: begin
         low_carry_q <= low_sum[HalfW];

@@ -28,12 +28,11 @@ module dgf_intex_div
   // residual: two's complement, two bits above 4 x the divisor and five below the dividend
   localparam int FracW = 5;
   localparam int RemW = XLEN + 3 + FracW;
-  localparam int CountW = 5;
+  localparam int CountW = 6;
   localparam int LeadW = 7;
   localparam int EstimateW = 8;
   localparam int EstimateTop = RemW - 3;
   localparam int IndexW = 4;
-  localparam int Candidates = 5;
   // a grant comes six cycles before the write
   localparam int WriteDelay = 5;
   localparam int RequestAhead = 4;
@@ -105,9 +104,20 @@ module dgf_intex_div
     return count;
   endfunction
 
-  // leading bits of 4 x the residual, in units of 1/32 of the normalized divisor
+  // leading bits of 4 x the residual, in units of 1/32 of the normalized divisor. The carries
+  // come from a prefix tree, because a plain sum maps to a ripple chain.
   function automatic estimate_t residual_estimate(estimate_t sum, estimate_t carry);
-    return sum + carry;
+    logic [EstimateW-1:0] group_generate;
+    logic [EstimateW-1:0] group_propagate;
+    group_generate  = sum & carry;
+    group_propagate = sum ^ carry;
+    for (int span = 1; span < EstimateW; span = span * 2) begin
+      for (int i = EstimateW - 1; i >= span; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+      end
+    end
+    return estimate_t'((sum ^ carry) ^ {group_generate[EstimateW-2:0], 1'b0});
   endfunction
 
   // the subtrahend of one radix-4 step, inverted for a positive digit
@@ -154,91 +164,38 @@ module dgf_intex_div
     span = $signed({1'b0, lead_b}) - $signed({1'b0, lead_a});
     span_rounded = span + (LeadW + 1)'(5);
     setup_short = span < 0 || by_zero_q;
-    setup_count = setup_short ? CountW'(1) : CountW'(span_rounded >>> 2);
+    setup_count = setup_short ? CountW'(1) : CountW'(span_rounded >>> 1);
     normalized_a = a_q << lead_a;
-    setup_sum = rem_t'(normalized_a) << span_rounded[1:0];
+    setup_sum = rem_t'(normalized_a) << span_rounded[0];
   end
 
-  // two overlapped radix-4 steps a cycle: the second digit is chosen for every possible
-  // first digit while the first one is selected
+  // one radix-4 step a cycle
   rem_t divisor_scaled;
   logic [IndexW-1:0] index;
-  digit_t first_digit;
-  digit_t second_digit;
-  digit_t [Candidates-1:0] second_candidate;
-  csa_t first;
-  csa_t second;
+  digit_t digit;
+  csa_t step;
+  xlen_t next_quotient;
+  xlen_t next_quotient_minus;
 
   assign divisor_scaled = rem_t'(divisor_q) << FracW;
   assign index = divisor_q[XLEN-2-:IndexW];
 
-  dgf_srt_digit u_first (
+  dgf_srt_digit u_digit (
       .estimate(residual_estimate(sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW])),
       .index   (index),
-      .digit   (first_digit)
+      .digit   (digit)
   );
 
-  for (genvar c = 0; c < Candidates; c++) begin : g_candidate
-    localparam digit_t Guess = digit_t'(c - 2);
-    // a guess needs only the leading bits of its residual
-    /* verilator lint_off UNUSEDSIGNAL */
-    rem_t guess_term;
-    csa_t guess;
-    /* verilator lint_on UNUSEDSIGNAL */
-    estimate_t guess_estimate;
-    assign guess_term = digit_term(Guess, divisor_scaled);
-    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
-    assign guess_estimate = residual_estimate(
-        guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
-    );
-    dgf_srt_digit u_second (
-        .estimate(guess_estimate),
-        .index(index),
-        .digit(second_candidate[c])
-    );
-  end
+  assign step = csa(sum_q << 2, carry_q << 2, digit_term(digit, divisor_scaled), digit > 0);
 
+  // quotient digits converted on the fly, keeping the quotient and the quotient less one.
+  // The low two bits of a digit and of the digit less one are the same modulo 4 on either
+  // branch.
   always_comb begin
-    rem_t first_term;
-    rem_t second_term;
-    first_term = digit_term(first_digit, divisor_scaled);
-    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
-    case (first_digit)
-      -3'sd2:  second_digit = second_candidate[0];
-      -3'sd1:  second_digit = second_candidate[1];
-      3'sd1:   second_digit = second_candidate[3];
-      3'sd2:   second_digit = second_candidate[4];
-      default: second_digit = second_candidate[2];
-    endcase
-    second_term = digit_term(second_digit, divisor_scaled);
-    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
-  end
-
-  // quotient digits converted on the fly, keeping the quotient and the quotient less one
-  xlen_t next_quotient;
-  xlen_t next_quotient_minus;
-
-  always_comb begin
-    xlen_t quotient;
-    xlen_t quotient_minus;
-    digit_t [1:0] digits;
-    quotient = quotient_q;
-    quotient_minus = quotient_minus_q;
-    digits = {first_digit, second_digit};
-    // the low two bits of a digit and of the digit less one are the same modulo 4 on
-    // either branch
-    for (int step = 1; step >= 0; step--) begin
-      xlen_t plain;
-      xlen_t borrowed;
-      logic [1:0] less;
-      plain = quotient << 2;
-      borrowed = quotient_minus << 2;
-      less = digits[step][1:0] - 2'd1;
-      quotient = ((digits[step] >= 0) ? plain : borrowed) | xlen_t'(digits[step][1:0]);
-      quotient_minus = ((digits[step] > 0) ? plain : borrowed) | xlen_t'(less);
-    end
-    next_quotient = quotient;
-    next_quotient_minus = quotient_minus;
+    logic [1:0] less;
+    less = digit[1:0] - 2'd1;
+    next_quotient = ((digit >= 0) ? quotient_q : quotient_minus_q) << 2 | xlen_t'(digit[1:0]);
+    next_quotient_minus = ((digit > 0) ? quotient_q : quotient_minus_q) << 2 | xlen_t'(less);
   end
 
   // rem: a negative residual takes the quotient less one and the divisor added back
@@ -392,8 +349,8 @@ module dgf_intex_div
         quotient_minus_q <= '0;
       end
       DIV_ITER: begin
-        sum_q <= second.sum_word;
-        carry_q <= second.carry_word;
+        sum_q <= step.sum_word;
+        carry_q <= step.carry_word;
         quotient_q <= next_quotient;
         quotient_minus_q <= next_quotient_minus;
         count_q <= count_q - CountW'(1);

@@ -163,7 +163,7 @@ module tb_fpu;
     if (v.op == FP_DIV) special = special || special_operand(v.b, v.fmt);
     else special = special || (v.fmt == FMT_D ? v.a[63] : v.a[31]);
     if (special) return 8;
-    return (v.fmt == FMT_D) ? 22 : 15;
+    return (v.fmt == FMT_D) ? 36 : 22;
   endfunction
 
   function automatic logic short_op(vector_t v);
