@@ -77,6 +77,9 @@ module dgf_intex
   xlen_t [AluPipes-1:0] ex_a;
   xlen_t [AluPipes-1:0] ex_b;
   xlen_t [AluPipes-1:0] ex_rs2;
+  // The shifters take their amount from a copy of the operand select, kept apart so that
+  // their fan-out does not load the adder's operand bits.
+  (* keep *) logic [AluPipes-1:0][5:0] ex_amount;
   xlen_t [AluPipes-1:0] ex_result;
 
   always_comb begin
@@ -95,6 +98,15 @@ module dgf_intex
     for (int p = 0; p < AluPipes; p++) begin
       ex_b[p] = ex_uop[p].psrc2_valid ? ex_rs2[p] : immediate(ex_uop[p].f.imm);
     end
+    ex_amount[Alu0] = exec_alu0.uop.psrc2_valid ? 6'(operand(
+        exec_alu0.src2_bypass, exec_alu0.src2_port, exec_alu0.src2, bypass)) :
+        exec_alu0.uop.f.imm[5:0];
+    ex_amount[Alu1] = exec_alu1.uop.psrc2_valid ? 6'(operand(
+        exec_alu1.src2_bypass, exec_alu1.src2_port, exec_alu1.src2, bypass)) :
+        exec_alu1.uop.f.imm[5:0];
+    ex_amount[AluBr] = exec_alubr.uop.psrc2_valid ? 6'(operand(
+        exec_alubr.src2_bypass, exec_alubr.src2_port, exec_alubr.src2, bypass)) :
+        exec_alubr.uop.f.imm[5:0];
   end
 
   for (genvar p = 0; p < AluPipes; p++) begin : g_alu
@@ -102,6 +114,7 @@ module dgf_intex
         .op    (alu_op_e'(ex_uop[p].f.op)),
         .a     (ex_a[p]),
         .b     (ex_b[p]),
+        .amount(ex_amount[p]),
         .pc    (vaddr_sext(ex_uop[p].pc)),
         .result(ex_result[p])
     );

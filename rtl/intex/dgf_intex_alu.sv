@@ -4,6 +4,7 @@ module dgf_intex_alu
     input  alu_op_e op,
     input  xlen_t   a,
     input  xlen_t   b,
+    input  logic [5:0] amount,
     input  xlen_t   pc,
     output xlen_t   result
 );
@@ -180,8 +181,8 @@ module dgf_intex_alu
     word_in = '0;
     for (int k = 0; k < WIDES; k++) wide_in |= wide_take[k] ? wide_choice[k] : '0;
     for (int k = 0; k < WORDS; k++) word_in |= word_take[k] ? word_choice[k] : '0;
-    wide_out = wide_in >> b[5:0];
-    word_out = word_in >> b[4:0];
+    wide_out = wide_in >> amount;
+    word_out = word_in >> amount[4:0];
     shifted = wide_out[XLEN-1:0];
     shifted_word = word_out[WordW-1:0];
   end
