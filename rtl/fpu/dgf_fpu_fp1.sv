@@ -389,13 +389,20 @@ module dgf_fpu_fp1
     logic [56:0] stop;
     logic [6:0] shift;
     logic [56:0] shifted;
+    logic [56:0] sum_carried;
+    logic [56:0] sum_borrowed;
+    logic [6:0] shift_plain;
+    logic [6:0] shift_carried;
+    logic [6:0] shift_borrowed;
+    sum_carried = {1'b0, add_plus_one[55:0]};
+    sum_borrowed = {1'b0, ~add_plain[55:0]};
     sign = add_q.sign_greater;
     if (!add_subtract) begin
       sum = add_plain;
     end else if (add_plus_one[56]) begin
-      sum = {1'b0, add_plus_one[55:0]};
+      sum = sum_carried;
     end else begin
-      sum  = {1'b0, ~add_plain[55:0]};
+      sum  = sum_borrowed;
       sign = add_q.sign_lesser;
     end
     // the zero test compares the operands rather than waiting for the sum
@@ -407,7 +414,13 @@ module dgf_fpu_fp1
     limit = add_q.exp_greater + fp_exp_t'(1) - emin(add_q.fmt);
     stop  = '0;
     if (limit >= 0 && limit < fp_exp_t'(57)) stop[56-int'(limit)] = 1'b1;
-    shift = lzc64({sum | stop, 7'd0});
+    // each possible sum is counted on its own, so the count does not wait for the choice
+    shift_plain = lzc64({add_plain | stop, 7'd0});
+    shift_carried = lzc64({sum_carried | stop, 7'd0});
+    shift_borrowed = lzc64({sum_borrowed | stop, 7'd0});
+    if (!add_subtract) shift = shift_plain;
+    else if (add_plus_one[56]) shift = shift_carried;
+    else shift = shift_borrowed;
     shifted = sum << shift;
     add_round = '0;
     add_round.sign = sign;

@@ -18,8 +18,8 @@ module dgf_fpu_round
   logic [53:0] sum;
   logic carry;
   logic normal;
-  fp_exp_t exp_rounded;
   fp_exp_t emax;
+  fp_exp_t bias;
   logic overflow;
   logic inexact;
   logic tiny;
@@ -29,6 +29,7 @@ module dgf_fpu_round
 
   assign double = in.fmt == FMT_D;
   assign emax   = double ? fp_exp_t'(1023) : fp_exp_t'(127);
+  assign bias   = emax;
 
   // precision of the format
   always_comb begin
@@ -53,8 +54,9 @@ module dgf_fpu_round
   assign sum = 54'(increment64({11'd0, kept}, increment));
   assign carry = double ? sum[53] : sum[24];
   assign normal = double ? sum[52] : sum[23];
-  assign exp_rounded = in.exp + fp_exp_t'(carry);
-  assign overflow = (normal || carry) && (exp_rounded > emax);
+  // The exponent tests and sums are made for both values of the rounding carry, which then
+  // only selects, so they run beside the increment rather than after it.
+  assign overflow = carry ? (in.exp >= emax) : (normal && in.exp > emax);
   assign inexact = guard || rest;
 
   // tininess after rounding: a value just below the smallest normal that
@@ -72,8 +74,11 @@ module dgf_fpu_round
 
   // pack
   always_comb begin
-    biased = (normal || carry) ? 11'(in.exp + (double ? fp_exp_t'(1023) : fp_exp_t'(127)) +
-                                     fp_exp_t'(carry)) : 11'd0;
+    logic [10:0] biased_plain;
+    logic [10:0] biased_carry;
+    biased_plain = 11'(in.exp + bias);
+    biased_carry = 11'(in.exp + bias + fp_exp_t'(1));
+    biased = carry ? biased_carry : (normal ? biased_plain : 11'd0);
     frac = carry ? 52'd0 : (double ? sum[51:0] : {sum[22:0], 29'd0});
     if (in.special) begin
       result = in.special_value;

@@ -77,20 +77,30 @@ module dgf_intex_alu
   logic carry_in;
   xlen_t adder_sum;
 
-  // the op decodes are flat one-hot selects, so they sit beside the operand wires rather
-  // than in a chain ahead of them
+  // The op decodes are flat one-hot selects, so they sit beside the operand wires rather
+  // than in a chain ahead of them. Each scaled copy of the first operand has one select for
+  // its low 32 bits, taken by both forms, and one for the rest, taken by the doubleword form.
   logic use_pc;
-  logic low_word;
-  logic [1:0] scale;
+  logic [3:0] scale_low;
+  logic [3:0] scale_high;
 
   always_comb begin
-    xlen_t base;
     use_pc = op == ALU_AUIPC;
-    low_word = op inside {ALU_ADDUW, ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW};
-    scale[0] = op inside {ALU_SH1ADD, ALU_SH3ADD, ALU_SH1ADDUW, ALU_SH3ADDUW};
-    scale[1] = op inside {ALU_SH2ADD, ALU_SH3ADD, ALU_SH2ADDUW, ALU_SH3ADDUW};
-    base = low_word ? a_low_zext : a;
-    adder_a = use_pc ? pc : base << scale;
+    scale_high[0] = !(op inside {ALU_AUIPC, ALU_ADDUW, ALU_SH1ADD, ALU_SH2ADD, ALU_SH3ADD,
+                                 ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW});
+    scale_high[1] = op == ALU_SH1ADD;
+    scale_high[2] = op == ALU_SH2ADD;
+    scale_high[3] = op == ALU_SH3ADD;
+    scale_low[0] = scale_high[0] || op == ALU_ADDUW;
+    scale_low[1] = op inside {ALU_SH1ADD, ALU_SH1ADDUW};
+    scale_low[2] = op inside {ALU_SH2ADD, ALU_SH2ADDUW};
+    scale_low[3] = op inside {ALU_SH3ADD, ALU_SH3ADDUW};
+    adder_a = use_pc ? pc : '0;
+    for (int k = 0; k < 4; k++) begin
+      for (int i = k; i < XLEN; i++) begin
+        adder_a[i] |= a[i-k] & ((i < WordW + k) ? scale_low[k] : scale_high[k]);
+      end
+    end
     carry_in = op == ALU_SUB || op == ALU_SUBW;
     adder_b = carry_in ? ~b : b;
   end
