@@ -71,23 +71,25 @@ module dgf_intex_alu
   assign a_low_zext   = {32'd0, a[WordW-1:0]};
   assign a_word_twice = {a[WordW-1:0], a[WordW-1:0]};
 
-  // one carry-select adder serves add, subtract, auipc and the zba forms
+  // one adder serves add, subtract, auipc and the zba forms
   xlen_t adder_a;
-  xlen_t adder_b;
-  logic carry_in;
   xlen_t adder_sum;
 
   // The op decodes are flat one-hot selects, so they sit beside the operand wires rather
   // than in a chain ahead of them. Each scaled copy of the first operand has one select for
   // its low 32 bits, taken by both forms, and one for the rest, taken by the doubleword form.
+  // A subtract adds the second operand to the inverted first and inverts the sum, so the
+  // second operand enters the adder with no gate and the subtract decode has time to spread.
   logic use_pc;
+  logic subtract;
   logic [3:0] scale_low;
   logic [3:0] scale_high;
 
   always_comb begin
     use_pc = op == ALU_AUIPC;
-    scale_high[0] = !(op inside {ALU_AUIPC, ALU_ADDUW, ALU_SH1ADD, ALU_SH2ADD, ALU_SH3ADD,
-                                 ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW});
+    subtract = op == ALU_SUB || op == ALU_SUBW;
+    scale_high[0] = !(op inside {ALU_AUIPC, ALU_SUB, ALU_SUBW, ALU_ADDUW, ALU_SH1ADD, ALU_SH2ADD,
+                                 ALU_SH3ADD, ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW});
     scale_high[1] = op == ALU_SH1ADD;
     scale_high[2] = op == ALU_SH2ADD;
     scale_high[3] = op == ALU_SH3ADD;
@@ -95,14 +97,12 @@ module dgf_intex_alu
     scale_low[1] = op inside {ALU_SH1ADD, ALU_SH1ADDUW};
     scale_low[2] = op inside {ALU_SH2ADD, ALU_SH2ADDUW};
     scale_low[3] = op inside {ALU_SH3ADD, ALU_SH3ADDUW};
-    adder_a = use_pc ? pc : '0;
+    adder_a = (use_pc ? pc : '0) | (subtract ? ~a : '0);
     for (int k = 0; k < 4; k++) begin
       for (int i = k; i < XLEN; i++) begin
         adder_a[i] |= a[i-k] & ((i < WordW + k) ? scale_low[k] : scale_high[k]);
       end
     end
-    carry_in = op == ALU_SUB || op == ALU_SUBW;
-    adder_b = carry_in ? ~b : b;
   end
 
   // the carry out is not needed
@@ -111,8 +111,8 @@ module dgf_intex_alu
       .WIDTH(XLEN)
   ) u_adder (
       .a        (adder_a),
-      .b        (adder_b),
-      .carry_in (carry_in),
+      .b        (b),
+      .carry_in (1'b0),
       .sum      (adder_sum),
       .carry_out()
   );
@@ -197,7 +197,7 @@ module dgf_intex_alu
     shifted_word = word_out[WordW-1:0];
   end
 
-  assign sum = adder_sum;
+  assign sum = adder_sum ^ {XLEN{subtract}};
 
   dgf_intex_compare u_compare (
       .a            (a),

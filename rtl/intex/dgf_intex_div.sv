@@ -111,10 +111,10 @@ module dgf_intex_div
     logic [EstimateW-1:0] group_propagate;
     group_generate  = sum & carry;
     group_propagate = sum ^ carry;
-    for (int span = 1; span < EstimateW; span = span * 2) begin
-      for (int i = EstimateW - 1; i >= span; i--) begin
-        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-span]);
-        group_propagate[i] = group_propagate[i] & group_propagate[i-span];
+    for (int reach = 1; reach < EstimateW; reach = reach * 2) begin
+      for (int i = EstimateW - 1; i >= reach; i--) begin
+        group_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[i-reach]);
+        group_propagate[i] = group_propagate[i] & group_propagate[i-reach];
       end
     end
     return estimate_t'((sum ^ carry) ^ {group_generate[EstimateW-2:0], 1'b0});
@@ -237,23 +237,21 @@ module dgf_intex_div
   xlen_t negated;
   logic  negate;
   xlen_t finished;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  negated_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // negate by flipping every bit above the lowest one, from a prefix tree of ors
+  function automatic xlen_t negative(xlen_t value);
+    xlen_t below;
+    below = value;
+    for (int reach = 1; reach < XLEN; reach = reach * 2) begin
+      for (int i = XLEN - 1; i >= reach; i--) below[i] = below[i] | below[i-reach];
+    end
+    return value ^ (below << 1);
+  endfunction
 
   assign magnitude = remainder_q ? (shifted_remainder_q >> lead_q) : quotient_q;
-  assign negate = remainder_q ? negate_remainder_q : negate_quotient_q;
 
-  dgf_intex_adder #(
-      .WIDTH (XLEN),
-      .CHUNKS(4)
-  ) u_negate (
-      .a        (~magnitude),
-      .b        ('0),
-      .carry_in (1'b1),
-      .sum      (negated),
-      .carry_out(negated_carry)
-  );
+  assign negate = remainder_q ? negate_remainder_q : negate_quotient_q;
+  assign negated = negative(magnitude);
 
   always_comb begin
     finished = negate ? negated : magnitude;
