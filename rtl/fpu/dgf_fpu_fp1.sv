@@ -204,17 +204,31 @@ module dgf_fpu_fp1
   } add_t;
 
   // A distance of 56 or more shifts everything out, so the low six bits drive the shifter and
-  // the rest only clear its output. A negative distance clears it too.
-  function automatic logic [55:0] align(logic [MANT_W-1:0] mant, fp_exp_t distance);
+  // the rest only clear its output. A negative distance clears it too. The bits shifted out
+  // are nonzero when the significand has fewer trailing zeros than the distance, a count
+  // taken from the operand alone, so the distance drives only the shifter.
+  function automatic logic [55:0] align(logic [MANT_W-1:0] mant, logic [6:0] trailing,
+                                        fp_exp_t distance, logic [5:0] upper_amount);
     logic far;
     logic [5:0] amount;
+    logic [27:0] lower;
+    logic [27:0] upper;
     logic [55:0] shifted;
-    logic [55:0] lost_mask;
+    logic lost;
     far = |distance[EXP_W-1:6];
     amount = distance[5:0];
-    shifted = far ? '0 : ({mant, 3'b0} >> amount);
-    lost_mask = far ? '1 : ~({56{1'b1}} << amount);
-    return {shifted[55:1], shifted[0] || |({mant, 3'b0} & lost_mask)};
+    lower = 28'({mant, 3'b0} >> amount);
+    upper = 28'({mant, 3'b0} >> upper_amount >> 28);
+    shifted = far ? '0 : {upper, lower};
+    lost = far ? |mant : trailing < {1'b0, amount};
+    return {shifted[55:1], shifted[0] || lost};
+  endfunction
+
+  // trailing zeros of a significand with its three low guard bits, 64 for zero
+  function automatic logic [6:0] trailing_zeros(logic [MANT_W-1:0] mant);
+    logic [55:0] reversed;
+    reversed = {<<{{mant, 3'b0}}};
+    return lzc64({reversed, 8'd0});
   endfunction
 
   add_t add;
@@ -233,6 +247,14 @@ module dgf_fpu_fp1
   assign difference_double[1] = field_double_b - field_double_a;
   assign difference_single[0] = field_single_a - field_single_b;
   assign difference_single[1] = field_single_b - field_single_a;
+
+  // The upper half of each aligner takes its shift from a copy of the distance's low bits,
+  // kept apart so that each copy drives half of the shifter.
+  (* keep *) logic [1:0][5:0] upper_amount;
+  assign upper_amount[0] = (ex_fmt == FMT_D) ? difference_double[0][5:0] :
+      difference_single[0][5:0];
+  assign upper_amount[1] = (ex_fmt == FMT_D) ? difference_double[1][5:0] :
+      difference_single[1][5:0];
 
   always_comb begin
     // the class flags were used above; only sign, exponent and significand move on
@@ -267,8 +289,10 @@ module dgf_fpu_fp1
     // shifters, to keep the order select off the shift path. A subtraction takes the lesser
     // operand inverted here, ahead of the adder.
     add.subtract = a_data.sign != bn_data.sign;
-    aligned_a = align(a_data.mant, b_minus_a) ^ {56{add.subtract}};
-    aligned_b = align(bn_data.mant, a_minus_b) ^ {56{add.subtract}};
+    aligned_a = align(a_data.mant, trailing_zeros(a_data.mant), b_minus_a, upper_amount[1]) ^
+        {56{add.subtract}};
+    aligned_b = align(bn_data.mant, trailing_zeros(bn_data.mant), a_minus_b, upper_amount[0]) ^
+        {56{add.subtract}};
     if (!a_minus_b[EXP_W-1]) begin
       x = a_data;
       y = bn_data;
