@@ -35,7 +35,7 @@ module dgf_intex_div
   localparam int IndexW = 4;
   // a grant comes six cycles before the write
   localparam int WriteDelay = 5;
-  localparam int RequestAhead = 4;
+  localparam int RequestAhead = 3;
 
   typedef enum logic [2:0] {
     DIV_IDLE,
@@ -43,6 +43,7 @@ module dgf_intex_div
     DIV_SETUP,
     DIV_ITER,
     DIV_REM,
+    DIV_SHIFT,
     DIV_FIX,
     DIV_DONE
   } state_e;
@@ -248,8 +249,7 @@ module dgf_intex_div
     return value ^ (below << 1);
   endfunction
 
-  assign magnitude = remainder_q ? (shifted_remainder_q >> lead_q) : quotient_q;
-
+  assign magnitude = shifted_remainder_q;
   assign negate = remainder_q ? negate_remainder_q : negate_quotient_q;
   assign negated = negative(magnitude);
 
@@ -280,7 +280,8 @@ module dgf_intex_div
         DIV_PREP:  state_d = DIV_SETUP;
         DIV_SETUP: state_d = DIV_ITER;
         DIV_ITER:  if (count_q == CountW'(1)) state_d = DIV_REM;
-        DIV_REM:   state_d = DIV_FIX;
+        DIV_REM:   state_d = DIV_SHIFT;
+        DIV_SHIFT: state_d = DIV_FIX;
         DIV_FIX:   state_d = DIV_DONE;
         default:   ;
       endcase
@@ -362,6 +363,9 @@ module dgf_intex_div
           shifted_remainder_q <= residual[FracW+:XLEN];
         end
       end
+      // the result is held where the remainder was, shifted back or replaced by the quotient
+      DIV_SHIFT:
+      shifted_remainder_q <= remainder_q ? (shifted_remainder_q >> lead_q) : quotient_q;
       DIV_FIX: result_q <= finished;
       default: ;
     endcase
@@ -372,7 +376,7 @@ module dgf_intex_div
 
   assign busy = state_q != DIV_IDLE;
   assign request = !granted_q && ((state_q == DIV_ITER && count_q <= CountW'(RequestAhead)) ||
-      state_q == DIV_REM || state_q == DIV_FIX || state_q == DIV_DONE);
+      state_q == DIV_REM || state_q == DIV_SHIFT || state_q == DIV_FIX || state_q == DIV_DONE);
   assign request_pdst = uop_q.pdst;
   // a kill in the write cycle is applied by the caller, keeping it off the result path
   assign write_valid = write_q;

@@ -638,7 +638,7 @@ module tb_intex;
     if (signed_op && y[XLEN-1]) y = -y;
     if (y == 0 || significant_bits(x) < significant_bits(y)) return 9;
     quotient_bits = significant_bits(x) - significant_bits(y) + 1;
-    return (7 + quotient_bits / 2 > 9) ? 7 + quotient_bits / 2 : 9;
+    return (8 + quotient_bits / 2 > 9) ? 8 + quotient_bits / 2 : 9;
   endfunction
 
   task automatic run_div(md_op_e op, xlen_t a, xlen_t b, output int latency);
