@@ -2,14 +2,17 @@ Dividers
 ========
 
 The integer divider in dgf_intex and the FP divide and square-root unit in
-dgf_fpu are radix-16 SRT dividers. Each cycle runs two overlapped radix-4
-steps on a carry-save residual. A digit from -2 to 2 is chosen from eight
-leading bits of the residual and four bits of the divisor below its leading
-one, so no step waits for a carry-propagate add. While the first digit of a
-cycle is chosen, the second is chosen for each of the five possible first
-digits, and the first digit then picks one of them. Quotient and root digits
-are converted on the fly into the value and the value less one unit, so the
-final correction of a negative residual is a select.
+dgf_fpu are radix-4 SRT dividers that run one step a cycle on a carry-save
+residual. A digit from -2 to 2 is chosen from eight leading bits of the
+residual, summed by a prefix tree, and four bits of the divisor below its
+leading one, so no step waits for a carry-propagate add across the residual.
+Quotient and root digits are converted on the fly into the value and the
+value less one unit, so the final correction of a negative residual is a
+select.
+
+Both dividers ran two overlapped radix-4 steps a cycle before. That step pair
+missed the 2.5 ns clock at the slow corner in the whole core, so each divider
+now takes one step a cycle, at the cost in latency given in the tables below.
 
 Each divider takes one operation at a time and holds its pipe busy until the
 result is written. Results return on a shared write port: the integer
@@ -21,12 +24,13 @@ Integer divide
 
 The operands are sign- or zero-extended to 64 bits (the W forms from bit 31)
 and replaced by their magnitudes. Both magnitudes are then normalized, and
-the number of steps follows from the quotient length
+the number of steps, floor((*q* + 4) / 2), follows from the quotient length
 *q* = *n*\ :sub:`a` - *n*\ :sub:`b` + 1, where *n* is the count of
 significant bits of a magnitude. After the last step the remainder is the
-residual shifted back by the divisor's normalization, and the signs are
-applied. Division by zero and the overflow case of the most negative
-dividend divided by -1 give the results that the M extension specifies.
+residual shifted back by the divisor's normalization, in a cycle of its own,
+and the signs are applied in the next. Division by zero and the overflow case
+of the most negative dividend divided by -1 give the results that the M
+extension specifies.
 
 .. list-table:: Integer divide latency, from EX to the write, with the write
    slot granted at the first request
@@ -36,9 +40,9 @@ dividend divided by -1 give the results that the M extension specifies.
    * - Operation
      - Cycles
    * - DIV, DIVU, REM, REMU with *n*\ :sub:`a` ≥ *n*\ :sub:`b`
-     - max(9, 6 + floor(*q* / 4)), at most 22
+     - max(9, 8 + floor(*q* / 2)), at most 40 (22 with two steps a cycle)
    * - DIVW, DIVUW, REMW, REMUW with *n*\ :sub:`a` ≥ *n*\ :sub:`b`
-     - max(9, 6 + floor(*q* / 4)), at most 14
+     - max(9, 8 + floor(*q* / 2)), at most 24 (14 with two steps a cycle)
    * - Any divide with *n*\ :sub:`a` < *n*\ :sub:`b`, or by zero
      - 9
 
@@ -67,10 +71,10 @@ every operand, including NaNs, infinities, zeros and subnormals.
      - Cycles
    * - FDIV.S, FSQRT.S
      - 14
-     - 15
+     - 22 (15 with two steps a cycle)
    * - FDIV.D, FSQRT.D
      - 28
-     - 22
+     - 36 (22 with two steps a cycle)
    * - A NaN, infinite or zero operand, or a negative square-root operand
      - none
      - 8

@@ -36,7 +36,7 @@ Dogfish-OoO is a four-wide out-of-order RV64GC application core in hand-written,
 - Rename of four macro-ops a cycle into 144 integer and 96 FP physical registers, with 12 branch checkpoints, zero-idiom elimination and a ready scoreboard.
 - Dispatch of up to six micro-ops a cycle with late cracking, steering to eight pipes and load balancing between the twin ALU queues.
 - Eight issue queues with oldest-first select (ALU-BR takes a ready branch first, unless the ROB head's micro-op or one passed over four times waits), speculative load wakeup with replay, and six shared integer register-file read ports for nine operand slots.
-- Three integer ALUs (one with branches), a three-stage multiplier and a radix-16 SRT divider (two overlapped radix-4 steps a cycle); FP FMA in five cycles, add in three, radix-16 SRT divide and square root.
+- Three integer ALUs (one with branches), a three-stage multiplier and a radix-4 SRT divider (one step a cycle, so a 64-bit divide takes up to 40 cycles, against 22 with the earlier two steps a cycle); FP FMA in five cycles, add in three, radix-4 SRT divide and square root (36 cycles in double precision, against 22 before).
 - 48-entry load queue and 32-entry store queue with per-byte forwarding, a store-set dependence predictor (1,024-entry set table, last-fetched-store table) under which loads pass older stores of unknown address, ordering-violation detection with refetch from the load, in-order store drain with merging, LR/SC, AMOs, fences, misaligned accesses split in the load and store pipes into two halves, each translated, checked and forwarded on its own, across doublewords, lines and pages, and uncached I/O in program order.
 - 32 KiB 8-way write-back D-cache with 10 MSHRs, a page-walk port that holds one PTE read per walker, a forward-progress rule for sets crowded with misses, and a stride-and-stream prefetcher that fills the D-cache (near) and the L2 alone (far); 512 KiB 8-way L2 with 16 MSHRs, one lookup per line miss, a fill buffer that answers a fill once its last beat arrives and writes the L2 banks in free bank cycles, and a 128-bit AXI4 master.
 - MMU with a 1,024-entry unified L2 TLB and a superpage array, a page-walk cache, two concurrent page walkers shared by both L1 TLBs (the DTLB holds two misses, each with its own fault record, and keeps the answer to the oldest access's miss until that access uses it), 16 PMP entries, hardware A/D update and sfence.vma; 160-entry ROB with the CSR file, precise traps, interrupts and performance counters with 29 events.
@@ -94,13 +94,13 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 503,031 (154 macros), with the one-step dividers | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -552.9 ps with ideal wires, at decode's fetch-buffer flags, with the one-step dividers (-338.6 in the run before the integer divider's last change, -309.4 before the one-step dividers) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | On this tree's RTL, with the port delays on the clock tree at each corner: dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch pass with every net routed, no DRC violation and no negative slack; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's rename and issue-queue changes: dgf_rename, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. dgf_decode, the ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's and dgf_fpu's after this tree's timing changes and the others on older RTL; the routed netlists of dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch on this tree's RTL, and of dgf_rename, seven issue queues and dgf_issue_slots on the RTL before this tree's rename and queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | On this tree's RTL before the one-step dividers and the later timing changes to dgf_intex and dgf_fpu, with the port delays on the clock tree at each corner: dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch pass with every net routed, no DRC violation and no negative slack; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's rename and issue-queue changes: dgf_rename, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. dgf_decode, the ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's and dgf_fpu's on their RTL with the one-step dividers and the others on older RTL; the routed netlists of dgf_intex, dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch on this tree's RTL (dgf_intex's and dgf_fpu's before the one-step dividers), and of dgf_rename, seven issue queues and dgf_issue_slots on the RTL before this tree's rename and queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles) with the core as it stood after the integer and FP timing changes and before the other changes of this tree, and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -129,28 +129,28 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
-| dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
-| dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
+| dgf_intex | 36,097 | 0 | 40,000 | 44.8 |
+| dgf_fpu | 28,387 | 0 | 45,000 | -35.3 |
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
 | dgf_dcache | 21,497 | 19 | 20,000 | 5.3 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
-The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires):
+The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires, with the one-step dividers):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_intex.u_div.sum_q` | -309.4 | 71 |
-| `u_fpu.u_fp1.u_div.sum_q` | -307.2 | 62 |
-| `u_intex.u_div.quotient_minus_q` | -281.4 | 62 |
-| `u_fpu.u_fp1.u_div.root_minus_q` | -223.1 | 57 |
-| `u_l2.g_bank.data_ram.g_macro.g_row.g_column.tile.g_fakeram7_2048x39.macro` | -222.2 | 768 |
-| `u_fpu.u_fp1.u_div.carry_q` | -217.6 | 58 |
-| `u_decode.u_align.buffer_flags` | -206.8 | 148 |
-| `u_fpu.u_fp1.rnd_q` | -193.0 | 63 |
-| `u_issue.g_queue.u_queue.free` | -183.4 | 4 |
-| `u_issue.g_queue.u_queue.src_q` | -154.1 | 203 |
+| `u_decode.u_align.buffer_flags` | -552.9 | 150 |
+| `u_decode.u_align.head` | -465.5 | 2 |
+| `u_decode.u_align.buffer_present` | -416.0 | 3 |
+| `u_decode.d2_release_valid` | -367.7 | 1 |
+| `u_fpu.u_fma.s4_sum_q` | -367.3 | 165 |
+| `u_decode.d2_release_has_branch` | -364.9 | 1 |
+| `u_decode.d2_slots` | -323.2 | 54 |
+| `u_decode.d2_release_ftq` | -317.0 | 4 |
+| `u_rob.u_array.event_q` | -315.8 | 79 |
+| `u_decode.d2_valid` | -310.7 | 1 |
 
 ## Known issues
 
@@ -162,8 +162,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is over the cell limit: 503,031 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back, dgf_issue's queues about 2,200, and this tree's timing changes to dgf_intex and dgf_fpu about 900 in those units alone. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 552.9 ps in the last run and by 338.6 ps in the one before, on RTL that differs only in the integer divider's last step. The worst groups (timing table above) are decode's fetch buffer and its release, fma's stage 4 sum, the ROB's event counters and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 and -206.8 ps in earlier whole-core runs, -238.4 and -552.9 in the two runs with the one-step dividers, with no change to decode); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. The dividers' iterations and fp1's rounding stage have left the ten worst groups: in the last whole-core run fp1's rounding register misses by 91.8 ps (6 end points, against 193.0 and 63 before), and the dividers only in their first and last cycles (the integer divider's operand negation by 79.4 ps, the FP divider's result by 50.6). fma's stage 4 sum misses by 367.3 ps (-168.3 in the run before), although it misses by 35.3 ps in dgf_fpu alone. dgf_intex alone meets the clock with 44.8 ps to spare, and dgf_fpu alone misses by 35.3 ps (fma's stage 4 sum, and fp1's rounding register by 11.0 ps). Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades every path's spare time for area against its own layout estimate, which meets the clock in every run above.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
