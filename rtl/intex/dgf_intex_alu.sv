@@ -4,6 +4,7 @@ module dgf_intex_alu
     input  alu_op_e op,
     input  xlen_t   a,
     input  xlen_t   b,
+    input  logic [5:0] amount,
     input  xlen_t   pc,
     output xlen_t   result
 );
@@ -70,28 +71,38 @@ module dgf_intex_alu
   assign a_low_zext   = {32'd0, a[WordW-1:0]};
   assign a_word_twice = {a[WordW-1:0], a[WordW-1:0]};
 
-  // one carry-select adder serves add, subtract, auipc and the zba forms
+  // one adder serves add, subtract, auipc and the zba forms
   xlen_t adder_a;
-  xlen_t adder_b;
-  logic carry_in;
   xlen_t adder_sum;
 
-  // the op decodes are flat one-hot selects, so they sit beside the operand wires rather
-  // than in a chain ahead of them
+  // The op decodes are flat one-hot selects, so they sit beside the operand wires rather
+  // than in a chain ahead of them. Each scaled copy of the first operand has one select for
+  // its low 32 bits, taken by both forms, and one for the rest, taken by the doubleword form.
+  // A subtract adds the second operand to the inverted first and inverts the sum, so the
+  // second operand enters the adder with no gate and the subtract decode has time to spread.
   logic use_pc;
-  logic low_word;
-  logic [1:0] scale;
+  logic subtract;
+  logic [3:0] scale_low;
+  logic [3:0] scale_high;
 
   always_comb begin
-    xlen_t base;
     use_pc = op == ALU_AUIPC;
-    low_word = op inside {ALU_ADDUW, ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW};
-    scale[0] = op inside {ALU_SH1ADD, ALU_SH3ADD, ALU_SH1ADDUW, ALU_SH3ADDUW};
-    scale[1] = op inside {ALU_SH2ADD, ALU_SH3ADD, ALU_SH2ADDUW, ALU_SH3ADDUW};
-    base = low_word ? a_low_zext : a;
-    adder_a = use_pc ? pc : base << scale;
-    carry_in = op == ALU_SUB || op == ALU_SUBW;
-    adder_b = carry_in ? ~b : b;
+    subtract = op == ALU_SUB || op == ALU_SUBW;
+    scale_high[0] = !(op inside {ALU_AUIPC, ALU_SUB, ALU_SUBW, ALU_ADDUW, ALU_SH1ADD, ALU_SH2ADD,
+                                 ALU_SH3ADD, ALU_SH1ADDUW, ALU_SH2ADDUW, ALU_SH3ADDUW});
+    scale_high[1] = op == ALU_SH1ADD;
+    scale_high[2] = op == ALU_SH2ADD;
+    scale_high[3] = op == ALU_SH3ADD;
+    scale_low[0] = scale_high[0] || op == ALU_ADDUW;
+    scale_low[1] = op inside {ALU_SH1ADD, ALU_SH1ADDUW};
+    scale_low[2] = op inside {ALU_SH2ADD, ALU_SH2ADDUW};
+    scale_low[3] = op inside {ALU_SH3ADD, ALU_SH3ADDUW};
+    adder_a = (use_pc ? pc : '0) | (subtract ? ~a : '0);
+    for (int k = 0; k < 4; k++) begin
+      for (int i = k; i < XLEN; i++) begin
+        adder_a[i] |= a[i-k] & ((i < WordW + k) ? scale_low[k] : scale_high[k]);
+      end
+    end
   end
 
   // the carry out is not needed
@@ -100,8 +111,8 @@ module dgf_intex_alu
       .WIDTH(XLEN)
   ) u_adder (
       .a        (adder_a),
-      .b        (adder_b),
-      .carry_in (carry_in),
+      .b        (b),
+      .carry_in (1'b0),
       .sum      (adder_sum),
       .carry_out()
   );
@@ -180,13 +191,13 @@ module dgf_intex_alu
     word_in = '0;
     for (int k = 0; k < WIDES; k++) wide_in |= wide_take[k] ? wide_choice[k] : '0;
     for (int k = 0; k < WORDS; k++) word_in |= word_take[k] ? word_choice[k] : '0;
-    wide_out = wide_in >> b[5:0];
-    word_out = word_in >> b[4:0];
+    wide_out = wide_in >> amount;
+    word_out = word_in >> amount[4:0];
     shifted = wide_out[XLEN-1:0];
     shifted_word = word_out[WordW-1:0];
   end
 
-  assign sum = adder_sum;
+  assign sum = adder_sum ^ {XLEN{subtract}};
 
   dgf_intex_compare u_compare (
       .a            (a),

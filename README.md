@@ -129,8 +129,8 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
-| dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
-| dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
+| dgf_intex | 36,097 | 0 | 40,000 | 44.8 |
+| dgf_fpu | 28,387 | 0 | 45,000 | -35.3 |
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
 | dgf_dcache | 21,567 | 19 | 20,000 | -68.5 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
