@@ -192,15 +192,19 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree, on this tree's RTL. The runs of dgf_rename, dgf_intex, dgf_lsu_storeset,
-the issue queues and dgf_issue_slots had one or two threads on a machine
-loaded far beyond its cores. The others had three threads, with up to five
-layout and proof runs sharing three cores. The runtimes therefore say little.
+tree. dgf_l2 and dgf_rename were laid out last, one after the other with four
+threads each, on the RTL in which both are split into modules and dgf_l2
+drives its data banks from registers. The machine's load was about 70 on its
+eight cores during these two runs. The other rows come from earlier runs of
+this tree. Of those, dgf_intex, dgf_lsu_storeset, the issue queues and
+dgf_issue_slots had one or two threads on a machine loaded far beyond its
+cores, and the others had three threads, with up to five layout and proof
+runs sharing three cores. The runtimes therefore say little.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_rename                   27,567    44,786      11     52.9     0     366.8      7.6     942.4     27.7      2575    pass
+dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
 dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
 dgf_issue_queue_alu1          6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
@@ -212,7 +216,7 @@ dgf_issue_queue_fp1           4,863     6,081       0     46.4     0     519.5  
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_fetch                    29,191         -       -        -   521         -        -         -        -       766    fail
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
-dgf_l2                       17,898    35,393      19     41.3     0     529.8     10.3    1268.5     11.2       669    pass
+dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
 dgf_rob                      33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
 dgf_dcache                   21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
@@ -221,15 +225,17 @@ dgf_fpu                      28,526    32,985       0     44.6     0     222.2  
 dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
-dgf_l2's row is from its RTL before it was split into modules and before
-its data banks were given a registered port, which were not laid out.
+Layout adds 16,515 cells to dgf_l2 and 16,838 to dgf_rename, of which
+11,322 and 12,008 are hold buffers. Before its split dgf_rename was
+synthesized to 27,567 cells and gained 17,219 in layout, and 35,944 with the
+ports on the virtual clock. Its worst setup path at WC (166.1 ps, against
+366.8 ps before the split) runs from the ``macro.op`` input to the
+``macro.ready`` output.
 
-dgf_rename now meets hold at both corners with 17,219 cells added by repair,
-against 35,944 before.
-
-The routed netlists of dgf_l2, dgf_rob, dgf_dcache, dgf_mmu, dgf_icache,
-dgf_fpu and dgf_dispatch from these runs are proved equal to their RTL by
-``make equiv EQ_ROUTED=1``.
+The routed netlists of dgf_l2 and dgf_rename from their last runs are
+proved equal to their RTL by ``make equiv EQ_ROUTED=1`` (25 s and 50 s with
+four threads), and so are those of dgf_rob, dgf_dcache, dgf_mmu, dgf_icache,
+dgf_fpu and dgf_dispatch from their runs.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104

@@ -663,11 +663,12 @@ integer and FP timing changes but not the other changes of this release.
 On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
 dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
 dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too. dgf_fetch has no
-routed netlist, and the layouts of dgf_rename and the issue queues came
-from the RTL before this release's rename and queue changes. After dgf_l2
-was split into modules and its data banks were given a registered port,
-its synthesized netlist was proved again (47 s, the time in the table),
-and its routed netlist is the one of the RTL before those changes. Both checks were also run once on a netlist with a planted fault, and
+routed netlist, and the layouts of the issue queues came from the RTL
+before this release's queue changes. After dgf_l2 was split into modules
+and its data banks were given a registered port, its synthesized netlist
+was proved again (47 s, the time in the table). dgf_l2 and dgf_rename were
+then laid out again on their split RTL, and both routed netlists were proved
+with four threads (25 s and 50 s, the times in the table). Both checks were also run once on a netlist with a planted fault, and
 both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -750,7 +751,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_rename
      - routed
-     - 37
+     - 50
      - equivalent
    * - dgf_dispatch
      - routed
