@@ -192,14 +192,14 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_l2 and dgf_rename were laid out last, one after the other with four
-threads each, on the RTL in which both are split into modules and dgf_l2
-drives its data banks from registers. The machine's load was about 70 on its
-eight cores during these two runs. The other rows come from earlier runs of
-this tree. Of those, dgf_intex, dgf_lsu_storeset, the issue queues and
-dgf_issue_slots had one or two threads on a machine loaded far beyond its
-cores, and the others had three threads, with up to five layout and proof
-runs sharing three cores. The runtimes therefore say little.
+tree. dgf_l2, dgf_rename and dgf_dcache were laid out last, one after the
+other with four threads each, on the RTL in which all three are split into
+modules and dgf_l2 drives its data banks from registers. The machine's load
+was about 70 on its eight cores during these runs. The other rows come from
+earlier runs of this tree. Of those, dgf_intex, dgf_lsu_storeset, the issue
+queues and dgf_issue_slots had one or two threads on a machine loaded far
+beyond its cores, and the others had three threads, with up to five layout
+and proof runs sharing three cores. The runtimes therefore say little.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
@@ -218,24 +218,24 @@ dgf_fetch                    29,191         -       -        -   521         -  
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
 dgf_rob                      33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
-dgf_dcache                   21,567    33,324      19     43.3     0     479.3      9.4    1315.8     41.0       699    pass
+dgf_dcache                   21,567    33,777      19     43.4     0     514.9      9.3    1295.1     45.1       265    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
 dgf_fpu                      28,526    32,985       0     44.6     0     222.2      9.4    1122.6     51.4       565    pass
 dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
-Layout adds 16,515 cells to dgf_l2 and 16,838 to dgf_rename, of which
-11,322 and 12,008 are hold buffers. Before its split dgf_rename was
-synthesized to 27,567 cells and gained 17,219 in layout, and 35,944 with the
-ports on the virtual clock. Its worst setup path at WC (166.1 ps, against
+Layout adds 16,515 cells to dgf_l2, 16,838 to dgf_rename and 12,210 to
+dgf_dcache, of which 11,322, 12,008 and 8,917 are hold buffers. Before its
+split dgf_rename was synthesized to 27,567 cells and gained 17,219 in
+layout, and 35,944 with the ports on the virtual clock. Its worst setup path at WC (166.1 ps, against
 366.8 ps before the split) runs from the ``macro.op`` input to the
 ``macro.ready`` output.
 
-The routed netlists of dgf_l2 and dgf_rename from their last runs are
-proved equal to their RTL by ``make equiv EQ_ROUTED=1`` (25 s and 50 s with
-four threads), and so are those of dgf_rob, dgf_dcache, dgf_mmu, dgf_icache,
-dgf_fpu and dgf_dispatch from their runs.
+The routed netlists of dgf_l2, dgf_rename and dgf_dcache from their last
+runs are proved equal to their RTL by ``make equiv EQ_ROUTED=1`` (25 s, 50 s
+and 15 s with four threads), and so are those of dgf_rob, dgf_mmu,
+dgf_icache, dgf_fpu and dgf_dispatch from their runs.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104

@@ -666,10 +666,11 @@ dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too. dgf_fetch has no
 routed netlist, and the layouts of the issue queues came from the RTL
 before this release's queue changes. After dgf_l2 was split into modules
 and its data banks were given a registered port, its synthesized netlist
-was proved again (47 s, the time in the table). dgf_l2 and dgf_rename were
-then laid out again on their split RTL, and both routed netlists were proved
-with four threads (25 s and 50 s, the times in the table). Both checks were also run once on a netlist with a planted fault, and
-both failed: the proof of dgf_dispatch's routed netlist with two output
+was proved again (47 s, the time in the table). dgf_l2, dgf_rename and
+dgf_dcache were then laid out again on their split RTL, and their routed
+netlists were proved with four threads (25 s, 50 s and 15 s, the times in
+the table). Both checks were also run once on a netlist with a planted
+fault, and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
@@ -799,7 +800,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_dcache
      - routed
-     - 27
+     - 15
      - equivalent
    * - dgf_mmu
      - routed
