@@ -3,6 +3,8 @@ module dgf_ram_1r1w
 #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    // a small array read at one index a cycle may still be worth a macro
+    parameter bit PREFER_MACRO = 1'b0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,
@@ -20,7 +22,7 @@ module dgf_ram_1r1w
 `else
   localparam bit MapToMacros = 1'b0;
 `endif
-  localparam bit UseMacro = MapToMacros && (DEPTH * WIDTH > FlopLimitBits);
+  localparam bit UseMacro = MapToMacros && (PREFER_MACRO || (DEPTH * WIDTH > FlopLimitBits));
 
   if (UseMacro) begin : g_macro
     localparam int unsigned Kind = best_register_file(DEPTH, WIDTH);
