@@ -167,6 +167,7 @@ module dgf_lsu
   lq_fill_t fill;
   lq_update_t [1:0] lq_update;
   lq_replay_t replay;
+  lq_payload_t replay_payload;
   logic replay_take;
   logic [2:0] pipe_valid;
   logic [2:0] pipe_hi;
@@ -186,7 +187,7 @@ module dgf_lsu
   sq_id_t search_sq;
   logic [SQ_DEPTH-1:0][7:0] search_match;
   logic [SQ_DEPTH-1:0][7:0] forward_match;
-  logic [SQ_IDX_W-1:0] forward_sq;
+  logic [SQ_DEPTH-1:0] forward_below;
   logic [7:0] forward_lanes;
   xlen_t forward_data;
   logic forward_std;
@@ -422,6 +423,7 @@ module dgf_lsu
       .head_answer_error(head_error),
       .head_answer_lq   (head_lq),
       .replay           (replay),
+      .replay_payload   (replay_payload),
       .replay_take      (replay_take),
       .split_allowed    (split_allowed),
       .split_room       (split_room),
@@ -484,7 +486,7 @@ module dgf_lsu
       .search_sq        (search_sq),
       .search_match     (search_match),
       .forward_match    (forward_match),
-      .forward_sq       (forward_sq),
+      .forward_below    (forward_below),
       .forward_lanes    (forward_lanes),
       .forward_data     (forward_data),
       .forward_std      (forward_std),
@@ -540,6 +542,7 @@ module dgf_lsu
       .kill_lq(branch.lq),
       .flush(flush.valid),
       .replay(replay),
+      .replay_payload(replay_payload),
       .replay_take(replay_take),
       .atomic_pass(atomic_pass),
       .atomic_rob(atomic_rob),
@@ -578,7 +581,7 @@ module dgf_lsu
       .search_sq(search_sq),
       .search_match(search_match),
       .forward_match(forward_match),
-      .forward_sq(forward_sq),
+      .forward_below(forward_below),
       .forward_lanes(forward_lanes),
       .forward_data(forward_data),
       .forward_std(forward_std),

@@ -4,7 +4,7 @@ module dgf_lsu_forward
 (
     // lanes that each store entry writes for the load in DC2
     input logic   [SQ_DEPTH-1:0][7:0] match,
-    input logic   [SQ_IDX_W-1:0]      load_sq,
+    input logic   [SQ_DEPTH-1:0]      below,
     input xlen_t                      data        [SQ_DEPTH],
     input logic   [SQ_DEPTH-1:0]      atomic_entry,
     input logic   [SQ_DEPTH-1:0]      data_missing,
@@ -18,13 +18,7 @@ module dgf_lsu_forward
     output sq_id_t       atomic_sq
 );
 
-  // the youngest older store of each lane
-  logic [SQ_DEPTH-1:0] below;
-
-  always_comb begin
-    for (int e = 0; e < SQ_DEPTH; e++) below[e] = (e < int'(load_sq));
-  end
-
+  // the youngest older store of each lane, where below marks the entries under the load's own
   always_comb begin
     logic [7:0] std_lanes;
     logic [7:0] atomic_lanes;

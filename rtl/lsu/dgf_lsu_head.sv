@@ -155,11 +155,8 @@ module dgf_lsu_head
       amo_kind <= head_amo;
       amo_a <= amo_extend(head_size == SIZE_W, answer_value);
       amo_b <= amo_extend(head_size == SIZE_W, head_operand);
-      amo_sum <= amo_extend(
-          head_size == SIZE_W, answer_value
-      ) + amo_extend(
-          head_size == SIZE_W, head_operand
-      );
+      // a word result keeps only the low half of the sum, so the operands need no extension
+      amo_sum <= answer_value + head_operand;
       amo_operand <= head_operand;
       amo_less <= amo_compare(head_size == SIZE_W, answer_value, head_operand);
     end

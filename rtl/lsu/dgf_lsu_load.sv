@@ -18,20 +18,21 @@ module dgf_lsu_load
     input logic   flush,
 
     // replays and atomic results take the pipe one cycle after announcing
-    input  lq_replay_t replay,
-    output logic       replay_take,
-    input  logic       atomic_pass,
-    input  rob_id_t    atomic_rob,
-    input  preg_t      atomic_pdst,
-    input  logic       atomic_pdst_valid,
-    input  logic       atomic_word,
-    input  logic       atomic_error,
-    input  xlen_t      atomic_tval,
-    output logic       atomic_take,
-    output logic       announce,
-    output preg_t      announce_pdst,
-    output logic       announce_pdst_valid,
-    output logic       announce_fp,
+    input  lq_replay_t  replay,
+    input  lq_payload_t replay_payload,
+    output logic        replay_take,
+    input  logic        atomic_pass,
+    input  rob_id_t     atomic_rob,
+    input  preg_t       atomic_pdst,
+    input  logic        atomic_pdst_valid,
+    input  logic        atomic_word,
+    input  logic        atomic_error,
+    input  xlen_t       atomic_tval,
+    output logic        atomic_take,
+    output logic        announce,
+    output preg_t       announce_pdst,
+    output logic        announce_pdst_valid,
+    output logic        announce_fp,
 
     // dtlb port
     output logic             tlb_valid,
@@ -63,7 +64,7 @@ module dgf_lsu_load
     output sq_id_t                     search_sq,
     input  logic   [SQ_DEPTH-1:0][7:0] search_match,
     output logic   [SQ_DEPTH-1:0][7:0] forward_match,
-    output logic   [SQ_IDX_W-1:0]      forward_sq,
+    output logic   [SQ_DEPTH-1:0]      forward_below,
     input  logic   [         7:0]      forward_lanes,
     input  xlen_t                      forward_data,
     input  logic                       forward_std,
@@ -170,6 +171,7 @@ module dgf_lsu_load
   endfunction
 
   // announce: the atomic result first, then load queue replays
+  stage_t pending_q;
   stage_t pending;
 
   assign atomic_take = atomic_pass && !flush;
@@ -183,47 +185,53 @@ module dgf_lsu_load
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending.valid <= 1'b0;
+      pending_q.valid <= 1'b0;
     end else begin
-      pending.valid <= announce;
+      pending_q.valid <= announce;
     end
-    pending.first <= 1'b0;
-    pending.held  <= replay.held && !atomic_pass;
-    pending.bad   <= 1'b0;
-    pending.cause <= EXC_STORE_ACCESS;
-    pending.tval  <= atomic_tval;
+    pending_q.first         <= 1'b0;
+    pending_q.held          <= replay.held && !atomic_pass;
+    pending_q.bad           <= 1'b0;
+    pending_q.cause         <= EXC_STORE_ACCESS;
+    pending_q.tval          <= atomic_tval;
+    pending_q.lq            <= replay.lq;
+    pending_q.sq            <= '0;
+    pending_q.rob           <= atomic_rob;
+    pending_q.size          <= atomic_word ? SIZE_W : SIZE_D;
+    pending_q.unsigned_load <= 1'b0;
+    pending_q.lr            <= 1'b0;
+    pending_q.pc_hash       <= '0;
+    pending_q.vaddr         <= '0;
     if (atomic_pass) begin
-      pending.pass          <= PASS_ATOMIC;
-      pending.bad           <= atomic_error;
-      pending.woken         <= atomic_pdst_valid && !atomic_error;
-      pending.lq            <= replay.lq;
-      pending.sq            <= replay.sq;
-      pending.rob           <= atomic_rob;
-      pending.pdst          <= atomic_pdst;
-      pending.pdst_valid    <= atomic_pdst_valid;
-      pending.pdst_fp       <= 1'b0;
-      pending.size          <= atomic_word ? SIZE_W : SIZE_D;
-      pending.unsigned_load <= 1'b0;
-      pending.lr            <= 1'b0;
-      pending.pc_hash       <= '0;
-      pending.vaddr         <= '0;
+      pending_q.pass       <= PASS_ATOMIC;
+      pending_q.bad        <= atomic_error;
+      pending_q.woken      <= atomic_pdst_valid && !atomic_error;
+      pending_q.pdst       <= atomic_pdst;
+      pending_q.pdst_valid <= atomic_pdst_valid;
+      pending_q.pdst_fp    <= 1'b0;
     end else begin
-      pending.pass          <= replay.pass;
-      pending.woken         <= replay.woken;
-      pending.lq            <= replay.lq;
-      pending.sq            <= replay.sq;
-      pending.rob           <= replay.rob;
-      pending.pdst          <= replay.pdst;
-      pending.pdst_valid    <= replay.pdst_valid;
-      pending.pdst_fp       <= replay.pdst_fp;
-      pending.size          <= replay.size;
-      pending.unsigned_load <= replay.unsigned_load;
-      pending.lr            <= replay.lr;
-      pending.pc_hash       <= replay.pc_hash;
-      pending.vaddr         <= replay.vaddr;
+      pending_q.pass       <= replay.pass;
+      pending_q.woken      <= replay.woken;
+      pending_q.pdst       <= replay.pdst;
+      pending_q.pdst_valid <= replay.pdst_valid;
+      pending_q.pdst_fp    <= replay.pdst_fp;
     end
-    pending.access <= '0;
-    pending.lanes  <= '0;
+    pending_q.access <= '0;
+    pending_q.lanes  <= '0;
+  end
+
+  // the rest of a replayed entry arrives from the load queue's payload array
+  always_comb begin
+    pending    = pending_q;
+    pending.sq = replay_payload.sq;
+    if (pending_q.pass != PASS_ATOMIC) begin
+      pending.vaddr         = replay_payload.vaddr;
+      pending.rob           = replay_payload.rob;
+      pending.size          = replay_payload.size;
+      pending.unsigned_load = replay_payload.unsigned_load;
+      pending.lr            = replay_payload.lr;
+      pending.pc_hash       = replay_payload.pc_hash;
+    end
   end
 
   // AG
@@ -444,12 +452,13 @@ module dgf_lsu_load
     dc2_reason              <= verdict.reason;
     dc2_head_op             <= verdict.head_op;
     forward_match           <= search_match;
+    // the forwarding pick's age mask is formed here, off the DC2 path
+    for (int e = 0; e < SQ_DEPTH; e++) forward_below[e] <= (e < int'(dc1.sq.idx));
     dc2_named_sq            <= dc1_named_sq;
     dc2_named_seen          <= sta_known && (sta_known_sq == dc1_named_sq.idx);
   end
 
-  assign dc2_live   = dc2.valid && !dies(dc2.pass, dc2.lq, kill_valid, kill_lq, flush);
-  assign forward_sq = dc2.sq.idx;
+  assign dc2_live = dc2.valid && !dies(dc2.pass, dc2.lq, kill_valid, kill_lq, flush);
 
   logic need_cache;
   logic go;

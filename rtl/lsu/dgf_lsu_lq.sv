@@ -52,6 +52,7 @@ module dgf_lsu_lq
 
     // replay
     output lq_replay_t                replay,
+    output lq_payload_t               replay_payload,
     input  logic                      replay_take,
     output logic       [LQ_DEPTH-1:0] split_allowed,
     input  logic                      split_room,
@@ -92,18 +93,15 @@ module dgf_lsu_lq
   logic       [LQ_DEPTH-1:0]             set_held;
   logic       [LQ_DEPTH-1:0]             data_held;
 
-  // entry contents
-  logic       [ VADDR_W-1:0]             vaddr         [LQ_DEPTH];
+  // entry contents searched or read in the cycle of the pick
+  logic       [PAGE_OFFSET_W-1:0]        page_offset   [LQ_DEPTH];
   mem_size_e                             size          [LQ_DEPTH];
-  logic       [LQ_DEPTH-1:0]             unsigned_load;
-  logic       [LQ_DEPTH-1:0]             lr;
   preg_t                                 pdst          [LQ_DEPTH];
   logic       [LQ_DEPTH-1:0]             pdst_valid;
   logic       [LQ_DEPTH-1:0]             pdst_fp;
   rob_id_t                               rob           [LQ_DEPTH];
   sq_id_t                                sq            [LQ_DEPTH];
   sq_id_t                                named_store   [LQ_DEPTH];
-  logic       [         7:0]             pc_hash       [LQ_DEPTH];
 
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
@@ -243,7 +241,7 @@ module dgf_lsu_lq
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      crossing[e] = crosses(vaddr[e][2:0], size[e]);
+      crossing[e] = crosses(page_offset[e][2:0], size[e]);
       ready_mask[e] = valid[e] && (state[e] == LQ_READY) &&
           (!crossing[e] || phase[e] || bus_error[e] || split_room ||
            (split_free && split_allowed[e]));
@@ -254,20 +252,13 @@ module dgf_lsu_lq
 
   always_comb begin
     lq_idx_t r;
-    r                    = replay_index;
-    replay.valid         = |replay_pick;
-    replay.lq.idx        = r;
-    replay.lq.wrap       = (r >= head_id.idx) ? head_id.wrap : !head_id.wrap;
-    replay.vaddr         = vaddr[r];
-    replay.size          = size[r];
-    replay.unsigned_load = unsigned_load[r];
-    replay.lr            = lr[r];
-    replay.pdst          = pdst[r];
-    replay.pdst_valid    = pdst_valid[r];
-    replay.pdst_fp       = pdst_fp[r];
-    replay.rob           = rob[r];
-    replay.sq            = sq[r];
-    replay.pc_hash       = pc_hash[r];
+    r                 = replay_index;
+    replay.valid      = |replay_pick;
+    replay.lq.idx     = r;
+    replay.lq.wrap    = (r >= head_id.idx) ? head_id.wrap : !head_id.wrap;
+    replay.pdst       = pdst[r];
+    replay.pdst_valid = pdst_valid[r];
+    replay.pdst_fp    = pdst_fp[r];
     if (bus_error[r]) replay.pass = PASS_FAULT;
     else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
     else if (crossing[r] && (phase[r] ^ upper_half[r])) replay.pass = PASS_SPLIT_HI;
@@ -276,6 +267,35 @@ module dgf_lsu_lq
     replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r] && !crossing[r]) ||
                                      (crossing[r] && phase[r]) || replay.pass == PASS_HEAD_DATA);
   end
+
+  // The payload array is read at every pick and written only by a load's first pass, which
+  // comes before the load can be picked. A macro read lands a cycle later, where the pipe
+  // registered the picked entry before.
+  lq_payload_t fill_payload;
+
+  always_comb begin
+    fill_payload.vaddr         = fill.vaddr;
+    fill_payload.size          = fill.size;
+    fill_payload.unsigned_load = fill.unsigned_load;
+    fill_payload.lr            = fill.lr;
+    fill_payload.rob           = fill.rob;
+    fill_payload.sq            = fill.sq;
+    fill_payload.pc_hash       = fill.pc_hash;
+  end
+
+  dgf_ram_1r1w #(
+      .DEPTH       (LQ_DEPTH),
+      .WIDTH       ($bits(lq_payload_t)),
+      .PREFER_MACRO(1'b1)
+  ) u_payload (
+      .clk       (clk),
+      .read_en   (1'b1),
+      .read_addr (replay_index),
+      .read_data (replay_payload),
+      .write_en  (fill.valid),
+      .write_addr(fill.lq),
+      .write_data(fill_payload)
+  );
 
   // complete loads, as commit expects them
   logic [LQ_DEPTH-1:0] done_mask;
@@ -310,9 +330,9 @@ module dgf_lsu_lq
         in_pipe_hi[e] = in_pipe_hi[e] || (pipe_hi[s] && (pipe_lq[s] == lq_idx_t'(e)));
       end
       // the page number is not compared: a match in another page costs only a refetch
-      offset = vaddr[e][PAGE_OFFSET_W-1:3];
-      lower_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b0);
-      upper_lanes = access_lanes(vaddr[e][2:0], size[e], 1'b1);
+      offset = page_offset[e][PAGE_OFFSET_W-1:3];
+      lower_lanes = access_lanes(page_offset[e][2:0], size[e], 1'b0);
+      upper_lanes = access_lanes(page_offset[e][2:0], size[e], 1'b1);
       lower_same = ((offset == search_key) && |(lower_lanes & search_lanes)) ||
           ((offset == key_up) && |(lower_lanes & search_hi_lanes));
       upper_same = ((offset == key_down) && |(upper_lanes & search_lanes)) ||
@@ -446,16 +466,13 @@ module dgf_lsu_lq
           named_store[e] <= set_write[w].sq;
       end
       if (fill.valid && (fill.lq == lq_idx_t'(e))) begin
-        vaddr[e]         <= fill.vaddr;
-        size[e]          <= fill.size;
-        unsigned_load[e] <= fill.unsigned_load;
-        lr[e]            <= fill.lr;
-        pdst[e]          <= fill.pdst;
-        pdst_valid[e]    <= fill.pdst_valid;
-        pdst_fp[e]       <= fill.pdst_fp;
-        rob[e]           <= fill.rob;
-        sq[e]            <= fill.sq;
-        pc_hash[e]       <= fill.pc_hash;
+        page_offset[e] <= fill.vaddr[PAGE_OFFSET_W-1:0];
+        size[e]        <= fill.size;
+        pdst[e]        <= fill.pdst;
+        pdst_valid[e]  <= fill.pdst_valid;
+        pdst_fp[e]     <= fill.pdst_fp;
+        rob[e]         <= fill.rob;
+        sq[e]          <= fill.sq;
       end
     end
   end

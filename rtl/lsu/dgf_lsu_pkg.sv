@@ -102,24 +102,28 @@ package dgf_lsu_pkg;
     logic [7:0]          pc_hash;
   } lq_fill_t;
 
-  // a load queue entry as the pipe needs it on a replay
+  // a load queue entry as the pipe needs it when a replay is picked
   typedef struct packed {
-    logic               valid;
-    lq_id_t             lq;
-    pass_e              pass;
+    logic   valid;
+    lq_id_t lq;
+    pass_e  pass;
+    preg_t  pdst;
+    logic   pdst_valid;
+    logic   pdst_fp;
+    logic   woken;
+    logic   held;
+  } lq_replay_t;
+
+  // the rest of the entry, read from the payload array in the cycle after the pick
+  typedef struct packed {
     logic [VADDR_W-1:0] vaddr;
     mem_size_e          size;
     logic               unsigned_load;
     logic               lr;
-    preg_t              pdst;
-    logic               pdst_valid;
-    logic               pdst_fp;
     rob_id_t            rob;
     sq_id_t             sq;
     logic [7:0]         pc_hash;
-    logic               woken;
-    logic               held;
-  } lq_replay_t;
+  } lq_payload_t;
 
   // the store-address pass result written into the store queue
   typedef struct packed {

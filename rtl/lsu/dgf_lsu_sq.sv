@@ -59,7 +59,7 @@ module dgf_lsu_sq
 
     // forwarding in DC2
     input  logic   [SQ_DEPTH-1:0][7:0] forward_match,
-    input  logic   [SQ_IDX_W-1:0]      forward_sq,
+    input  logic   [SQ_DEPTH-1:0]      forward_below,
     output logic   [         7:0]      forward_lanes,
     output xlen_t                      forward_data,
     output logic                       forward_std,
@@ -153,6 +153,7 @@ module dgf_lsu_sq
   logic      [ UPPER_PAGES-1:0] upper_is_clean;
 
   sq_id_t                       head_id;
+  rob_id_t                      head_rob;
   sq_id_t                       commit_id;
   sq_id_t                       drain_id;
   sq_id_t                       tail_id;
@@ -394,7 +395,7 @@ module dgf_lsu_sq
   // store at the ROB head is then the head of this queue, and only that entry is compared.
   logic drained_at_head;
 
-  assign drained_at_head = head_valid && (head == rob[head_id.idx]);
+  assign drained_at_head = head_valid && (head == head_rob);
 
   always_comb begin
     for (int e = 0; e < SQ_DEPTH; e++) begin
@@ -405,7 +406,7 @@ module dgf_lsu_sq
         STA_SPLIT: retry_ready[e] = page_held[e] || upper_room(sq_idx_t'(e));
         default:   retry_ready[e] = 1'b0;
       endcase
-      retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e] && !stale[e];
+      retry_ready[e] = retry_ready[e] && valid[e] && !sta_busy[e];
     end
     retry_pick  = sq_lowest_one(retry_ready);
     retry_index = sq_encode(retry_pick);
@@ -421,7 +422,9 @@ module dgf_lsu_sq
   always_comb begin
     logic dirty_step;
     dirty_step       = (sta_wait[retry_index] == STA_DIRTY);
-    retry.valid      = |retry_pick;
+    // A kill drops the pick rather than steering it, to keep the kill inputs off the path
+    // through the entry read. The surviving retries wait one cycle.
+    retry.valid      = |(retry_pick & ~stale);
     retry.sq         = retry_index;
     retry.ask_dirty  = dirty_step;
     retry.ask_reread = 1'b0;
@@ -453,8 +456,8 @@ module dgf_lsu_sq
     at = head_id.idx;
     atomic.valid      = valid[at] && is_atomic[at] && addr_valid[at] && data_valid[at] &&
         !fixup[at] && !performed[at] && !atomic_busy[at] && (head_id != tail_id) &&
-        head_valid && (head == rob[at]) && !fixup_now && (drain_id == head_id) && !stale[at] &&
-        !retry.valid;
+        head_valid && (head == head_rob) && !fixup_now && (drain_id == head_id) && !stale[at] &&
+        !(|retry_pick);
     atomic.paddr = retry.vaddr[PADDR_W-1:0];
     atomic.size = retry.size;
     atomic.amo = retry.amo;
@@ -592,6 +595,21 @@ module dgf_lsu_sq
     end
   end
 
+  // The rob id of the head entry is kept in a register of its own, so that the compares with
+  // the rob head do not wait for a read through the new head index. It follows the entry
+  // writes above.
+  always_ff @(posedge clk) begin
+    sq_idx_t at;
+    at = head_next.idx;
+    if (sta.valid && (sta.sq == at) && (sta.pass != SPASS_SPLIT_HI)) begin
+      head_rob <= (sta.pass == SPASS_NORMAL) ? sta.rob : rob[at];
+    end else if (std_valid && (std_sq == at)) begin
+      head_rob <= std_rob;
+    end else begin
+      head_rob <= rob[at];
+    end
+  end
+
   // store-set order
   assign pred_named = pred_valid[pred_query];
   assign pred_sq    = pred[pred_query];
@@ -687,7 +705,7 @@ module dgf_lsu_sq
   // forwarding, DC2
   dgf_lsu_forward u_forward (
       .match       (forward_match),
-      .load_sq     (forward_sq),
+      .below       (forward_below),
       .data        (data),
       .atomic_entry(is_atomic),
       .data_missing(~(data_valid & ~fixup)),
