@@ -438,6 +438,51 @@ Store drain
 * A refill never replaces a line that a load in DC1 or DC2, or a drain
   between its tag read and its write, is using.
 
+Queue storage
+~~~~~~~~~~~~~
+
+The queues keep in flops the fields that are searched or compared in
+every entry, and the fields read in the same cycle as a pick. The rest of
+a load-queue entry is needed only from AG on, so it is held in a payload
+array of 48 words of 75 bits, which the RAM wrapper maps to two
+``fakeregfile_64x64`` macros although the array is below its flop limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Load-queue field
+     - Flops
+     - Payload array
+   * - Address bits 11:0, size, rob ID, store-queue ID
+     - yes (search, split and head checks)
+     - yes (read for a replay)
+   * - Address bits 47:12, unsigned, lr, PC hash
+     - no
+     - yes
+   * - Destination register, its valid and FP bits
+     - yes (announced in the cycle of the pick)
+     - no
+
+* A load's first pass writes its payload word in AG. The load cannot be
+  picked for a replay before that pass has updated its state, so a pick
+  never reads its own entry in the cycle it is written.
+* The array is read at the index of the replay pick in every cycle, and
+  the word arrives in the next cycle, when the pass enters AG. The macro's
+  output is valid 218 ps after the clock at the slow corner.
+* An atomic pass takes its fields from the head unit and only
+  its store-queue ID from the array.
+* The forwarding pick in DC2 uses a mask of the store entries below the
+  load's own. The mask is formed from the load's store-queue ID in DC1 and
+  registered with the DC1 match.
+* The store queue keeps the rob ID of its head entry in a register of its
+  own, written with the entry, for the compares with the rob head (the D
+  request and the atomic at the head).
+* The store retry pick is made among entries that a kill or flush in the
+  same cycle may take, and a pick of such an entry is dropped, so a
+  surviving retry waits one cycle. An atomic at the head waits while any
+  retry is picked.
+
 D-cache, L2 and AXI
 ~~~~~~~~~~~~~~~~~~~
 
