@@ -68,6 +68,7 @@ module dgf_dcache_miss
     output logic                        refill_error
 );
 
+  logic allocate_open;
   logic [DC_MSHRS-1:0] check_clear;
   mshr_id_t probe_mshr;
   mshr_id_t install_mshr;
@@ -116,7 +117,7 @@ module dgf_dcache_miss
       miss_event <= allocate && !allocate_prefetch;
       // a demand miss that joins a prefetch makes the line its own
       if (demote) prefetch[demote_id] <= 1'b0;
-      if (allocate) prefetch[allocate_id] <= allocate_prefetch;
+      if (allocate_open) prefetch[allocate_id] <= allocate_prefetch;
       for (int m = 0; m < DC_MSHRS; m++) begin
         case (state[m])
           MSHR_CHECK:
@@ -150,8 +151,12 @@ module dgf_dcache_miss
     end
   end
 
+  // the free register that the next miss would take follows every lookup, which keeps the late
+  // allocate off these enables. nothing reads a free register's line, way, prefetch or hold bit
+  assign allocate_open = (state[allocate_id] == MSHR_FREE);
+
   always_ff @(posedge clk) begin
-    if (allocate) begin
+    if (allocate_open) begin
       line[allocate_id] <= allocate_line;
       way[allocate_id]  <= allocate_way;
     end
@@ -165,7 +170,7 @@ module dgf_dcache_miss
       wb_hold <= '0;
     end else begin
       if (!wb_busy) wb_hold <= '0;
-      if (allocate) wb_hold[allocate_id] <= wb_busy && (wb_line == allocate_line);
+      if (allocate_open) wb_hold[allocate_id] <= wb_busy && (wb_line == allocate_line);
     end
   end
 
