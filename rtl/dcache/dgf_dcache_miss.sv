@@ -151,8 +151,8 @@ module dgf_dcache_miss
     end
   end
 
-  // the free register that the next miss would take follows every lookup, which keeps the late
-  // allocate off these enables. nothing reads a free register's line, way, prefetch or hold bit
+  // the lowest free register is written by every lookup, and the late allocate only moves its
+  // state. no reader looks at the line, way, prefetch or hold bit of a free register
   assign allocate_open = (state[allocate_id] == MSHR_FREE);
 
   always_ff @(posedge clk) begin
