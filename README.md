@@ -94,8 +94,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 509,144 (154 macros), with the load queue's last change and the L2's registered bank port | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -405.6 ps with ideal wires, in the FP fused multiply-add's fourth stage (-309.4 ps in the integer divider in the run before the L2's bank port and the load queue's last change) | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 508,716 (154 macros), with the D-cache's miss registers written ahead of allocation | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -552.7 ps with ideal wires, in decode's fetch-buffer flags (-405.6 ps in the FP fused multiply-add's fourth stage in the run before the D-cache's miss register change) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
@@ -132,7 +132,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
 | dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
-| dgf_dcache | 21,567 | 19 | 20,000 | -68.5 |
+| dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
@@ -141,16 +141,16 @@ The ten worst failing path groups of the whole core in its last run, by the regi
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_fpu.u_fma.s4_sum_q` | -405.6 | 165 |
-| `u_fpu.u_fp1.u_div.sum_q` | -263.4 | 57 |
-| `u_intex.u_div.sum_q` | -257.5 | 70 |
-| `u_fpu.u_fp1.rnd_q` | -225.6 | 65 |
-| `u_intex.u_div.quotient_minus_q` | -224.8 | 63 |
-| `u_intex.u_mul.product1_q` | -218.1 | 127 |
-| `u_fpu.u_fp1.u_div.carry_q` | -207.5 | 54 |
-| `u_intex.u_div.carry_q` | -188.2 | 67 |
-| `u_decode.u_align.buffer_flags` | -179.2 | 139 |
-| `u_fpu.u_fma.s5_q` | -171.6 | 65 |
+| `u_decode.u_align.buffer_flags` | -552.7 | 150 |
+| `u_decode.u_align.head` | -438.3 | 2 |
+| `u_decode.d2_valid` | -437.5 | 1 |
+| `u_decode.u_align.buffer_present` | -427.9 | 3 |
+| `u_decode.d2_release_ftq` | -407.8 | 4 |
+| `u_decode.d2_release_valid` | -407.0 | 1 |
+| `u_decode.d2_release_has_branch` | -395.8 | 1 |
+| `u_decode.d2_slots` | -363.8 | 49 |
+| `u_fpu.u_fp1.u_div.sum_q` | -265.1 | 57 |
+| `u_decode.u_align.stopped` | -186.6 | 1 |
 
 ## Known issues
 
@@ -162,8 +162,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is over the cell limit: 509,144 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and dgf_issue's queues about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 405.6 ps in the last run and 309.4 ps in the one before. The worst groups (timing table above) are the FP fused multiply-add's fourth stage, the integer and FP dividers' iterations, fp1's rounding, the integer multiplier and decode's fetch-buffer flags. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 and -179.2 in later ones); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider) and dgf_dcache by 68.5 ps (the prefetch bits of its miss registers), although the synthesis tool's layout estimate meets the clock for all three. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is over the cell limit: 508,716 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and dgf_issue's queues about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 552.7 ps in the last run and 405.6 ps in the one before. In the last run the worst groups (timing table above) are decode's fetch-buffer flags with the aligner's head and the D2 registers behind them, and the FP divider's iteration. In the run before they were the FP fused multiply-add's fourth stage (-86.0 ps in the last run), the integer and FP dividers' iterations, fp1's rounding, the integer multiplier and decode's flags. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. The D-cache's miss allocation from the load pipe's DC1 register failed in an earlier run at `u_dcache.miss.state` (-183.8 ps, 30 end points) and `u_dcache.miss.wb_hold` (-170.9 ps, 6), because the late allocate enabled the line, way, prefetch and hold bits of every miss register. A free miss register's fields are now written by every lookup and the allocation only moves its state, and in the last run no D-cache end point fails (`u_dcache.miss.state` at +47.4 ps, `u_dcache.miss.wb_hold` at more than +115 ps). Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8, -179.2 and -552.7 in later ones); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. dgf_dcache alone meets the clock with 47.4 ps to spare since that change, against -68.5 ps at the prefetch bits of its miss registers before. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
