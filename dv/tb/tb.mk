@@ -150,22 +150,29 @@ MEASURE_CHASE_LOADS := 8192
 # rounds of each loop in straddle_loop's warm pass (TRIPS in its source)
 MEASURE_STRADDLE_TRIPS := 400
 MEASURE_PROBE := dv/checkers/dgf_latency_probe.sv
+# a run that has not ended after this many seconds has hung; the longest takes a few minutes
+MEASURE_TIMEOUT := 1200
 
-$(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
+# written once, since runs in parallel would read it while another one rewrites it
+$(MEASURE_DIR)/probe.f:
 	@mkdir -p $(@D)
-	@printf '%s\n' $(MEASURE_PROBE) > $(MEASURE_DIR)/probe.f
-	@$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$(call sim_dpi_lib,$(TB_DPI_LIB)) \
-	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$*.elf $(MEASURE_ARGS_$*)) > $@ 2>&1 || \
-	  { echo "FAIL $*: see $@"; exit 1; }
+	@printf '%s\n' $(MEASURE_PROBE) > $@
+
+$(MEASURE_DIR)/%.log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf $(MEASURE_DIR)/probe.f FORCE
+	@status=0; timeout $(MEASURE_TIMEOUT) $(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),\
+	  $(call sim_dpi_lib,$(TB_DPI_LIB)) $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$*.elf \
+	  $(MEASURE_ARGS_$*)) > $@ 2>&1 || status=$$?; \
+	if [ $$status -eq 124 ]; then echo "FAIL $*: time-out after $(MEASURE_TIMEOUT) s, see $@"; exit 1; fi; \
+	if [ $$status -ne 0 ]; then echo "FAIL $*: see $@"; exit 1; fi
 	@grep -q '^PASS ' $@ || { echo "FAIL $*: see $@"; exit 1; }
 
 define measure_turn
-$(MEASURE_DIR)/%.turn$(1).log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf FORCE
-	@mkdir -p $$(@D)
-	@printf '%s\n' $(MEASURE_PROBE) > $(MEASURE_DIR)/probe.f
-	@$$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),$$(call sim_dpi_lib,$(TB_DPI_LIB)) \
-	  $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$$*.elf +perf_turn=$(1)) > $$@ 2>&1 || \
-	  { echo "FAIL $$*.turn$(1): see $$@"; exit 1; }
+$(MEASURE_DIR)/%.turn$(1).log: $(TB_DPI_LIB) $(TESTS_BUILD)/%.elf $(MEASURE_DIR)/probe.f FORCE
+	@status=0; timeout $(MEASURE_TIMEOUT) $$(call sim_run,$(TB_TEST_RTL) $(MEASURE_DIR)/probe.f $(TB_F),\
+	  $$(call sim_dpi_lib,$(TB_DPI_LIB)) $(SIM_TEST_FLAGS),tb,1,+elf=$(TESTS_BUILD)/$$*.elf \
+	  +perf_turn=$(1)) > $$@ 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 124 ]; then echo "FAIL $$*.turn$(1): time-out after $(MEASURE_TIMEOUT) s, see $$@"; exit 1; fi; \
+	if [ $$$$status -ne 0 ]; then echo "FAIL $$*.turn$(1): see $$@"; exit 1; fi
 	@grep -q '^PASS ' $$@ || { echo "FAIL $$*.turn$(1): see $$@"; exit 1; }
 endef
 
@@ -174,7 +181,11 @@ $(foreach t,$(MEASURE_TURNS),$(eval $(call measure_turn,$(t))))
 # dispatch slots by class in each kernel's window, which fails unless they add up to four a cycle
 MEASURE_SLOTS := $(TB_ROOT)/../scripts/slot_breakdown.py
 
-measure: $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN_RUNS)))
+MEASURE_LOGS := $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN_RUNS)))
+
+# the runs share NPROC cores as in make test, since one after another they take over an hour
+measure:
+	@$(MAKE) --no-print-directory -k -j$(NPROC) $(MEASURE_LOGS)
 	@for k in $(MEASURE_KERNELS); do \
 	  awk -v k=$$k '/^perf 0:/ { c = $$3 } /^perf 1:/ { i = $$3 } \
 	    END { if (c == "" || i == "") { print "FAIL " k ": no perf lines"; exit 1 } \
