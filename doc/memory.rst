@@ -1131,7 +1131,7 @@ Split-store model
 ~~~~~~~~~~~~~~~~~
 
 ``dgf_lsu_split.m`` checks the split of misaligned accesses in the LD and
-ST pipes, without waiting for the ROB head. It runs a loop of three static
+ST pipes, which wait for the ROB head only to set D bits. It runs a loop of three static
 instructions: a plain store to either of two doublewords (LO and HI) and a
 split store that writes both, in either order, then a load that reads LO,
 HI or both as a split load. The two doublewords lie in two pages, so each
@@ -1161,13 +1161,21 @@ a miss) while no half is kept may turn the load to its HI half first, once.
 A split store makes its HI pass and then its
 LO pass. Its address becomes known, with the search of younger loads and
 the wake of waiting ones, only when both halves are done without a fault,
-and a store with a faulting half traps at the head and is skipped. The HI
-pass of a store may have to wait for the head to set a D bit. At dispatch
-either page of a split access may be chosen to fault, but not both. The
-drain writes LO and then HI.
+and a store with a faulting half traps at the head and is skipped. At
+dispatch either page of a split access may be chosen to fault, but not
+both, and either D bit, or both, may be chosen to be clear. The HI pass
+never waits for the head. A LO pass that finds no fault but a clear D bit
+waits until its store is at the head with the store queue drained, and
+then runs the steps of the D-bit table above, one retry each. Every step
+but the last reads its PTE through a walk that it launches itself after
+the drain, and the reread of the upper PTE may find that it no longer
+allows the store, which faults the store. The drain writes LO and then
+HI.
 
 The model runs twice. The data run lets every DTLB lookup hit, and its
-stores write marked values. The progress run is cut down to finish within
+stores write marked values. Its D-bit steps run as one event, and a clear
+lower D bit always comes with a clear upper one there, because only the
+progress run looks at the steps. The progress run is cut down to finish within
 five minutes: it writes no marked value, places the
 split store before the plain one, and lets the predictor name nothing, so
 waits on named stores are checked in the data run alone. An interrupt may
@@ -1190,9 +1198,12 @@ The model checks that:
   on,
 * a split store with a faulting half never makes its address known, so
   none of its bytes can be forwarded, committed or drained,
+* no D bit is set before both pages have been checked without a fault,
+  and a fault found by the reread of the upper PTE faults the store,
 * the oldest access makes at most nine DTLB lookups before it completes
   (three for each half and three more after its D-cache stop), so neither half
-  can keep the other from finishing,
+  can keep the other from finishing. A store at the head counts again from
+  zero at each D-bit step,
 * in every state the in-flight instructions can finish without a new
   dispatch, a mispredict or an interrupt, so no load waits for ever (a
   load named on a faulting store is released by the trap). A pass that
@@ -1263,13 +1274,13 @@ Results
    * - Split accesses, data
      - 1 load, 1 store, 1 split store, 2 doublewords, 1 buffer, 1
        register
-     - 846,040
-     - 180
+     - 1,348,058
+     - 168
      - no error
    * - Split accesses, progress
      - the same, cut down as stated, with a DTLB of one entry
-     - 842,742
-     - 211
+     - 2,012,610
+     - 166
      - no error
    * - Split loads, progress
      - 2 split loads, 1 store, otherwise as the progress run
@@ -1278,19 +1289,22 @@ Results
      - no error
    * - Split stores, data
      - 2 split stores, 1 load of one doubleword
-     - 138,332
-     - 37
+     - 305,284
+     - 42
      - no error
    * - Split stores, progress
      - the same, as the progress run
-     - 124,364
-     - 30
+     - 522,852
+     - 310
      - no error
 
 Times are from one run on eight threads of a shared machine, liveness
 included, and on two threads for the ordering and split-store models. The
-split-store runs come from ``make model`` on a machine with a load average
-of about 160, so their times are several times those of an idle machine.
+split-store runs, with the D-bit steps at the head, come from ``make model``
+on a machine with a load average between 25 and 75, so their times are
+several times those of an idle machine. ``make model`` limits each run to
+five minutes of CPU time on each of its threads, not to five minutes of
+wall time, so that a loaded machine does not stop it.
 Each of the ordering model's five rules, removed alone, gives an error
 after at most 136,373 states (16 s). Each of the split-store model's five
 data rules, removed alone, gives an error in the data run after at most
@@ -1331,13 +1345,14 @@ which stand for the last free one of each. A younger access therefore
 never takes one while two are free, and a load never takes the last
 buffer while the oldest load holds another. Its competing loads are
 always split and never fault, and the load beside the competing stores
-is never split. It leaves out a split store inside one page (one pass), a
-D bit needed by the LO half, the order of the D-bit updates of a store
-across a page, the range check of the upper page, an access whose two
-pages both fault and the order in which their faults are reported, the
-second miss register of the DTLB, byte masks within a doubleword, and the
-drain pipeline and merging. The range check and the D bits are checked
-by the reference model and the programs below.
+is never split. It leaves out a split store inside one page (one pass),
+the range check of the upper page, an access whose two pages both fault
+and the order in which their faults are reported, the values of the PTEs
+(a D bit is one flag of the store, and a PTE that changes is the one
+reread that faults), the second miss register of the DTLB, byte masks
+within a doubleword, and the drain pipeline and merging. The range check
+and the PTE values are checked by the reference model and the programs
+below.
 
 The message model leaves out the I-cache, the prefetcher and page walks as
 requesters, more than one outstanding load, partial-line data, and the

@@ -36,7 +36,8 @@ const
 
   -- each half of the oldest access needs at most three lookups (one behind
   -- a younger walk, one that walks, one that hits), and its one d-cache
-  -- stop costs three more because the hit gives up the kept entry
+  -- stop costs three more because the hit gives up the kept entry. A store
+  -- that sets D bits at the head starts counting again at each step.
   MAX_HEAD_PASSES: 9;
 
   -- rules of the design; clearing one reproduces its counterexample
@@ -65,6 +66,9 @@ type
   Half: enum { PENDING, DONE, FAULT, UNUSED };
   PageOpt: 0..2;
   Passes: 0..MAX_HEAD_PASSES + 1;
+  -- D-bit steps at the head: reread the upper PTE, set the lower D bit,
+  -- set the upper D bit, write the lower address
+  Step: enum { REREAD_HI, DIRTY_LO, DIRTY_HI, WRITE_LO };
 
   RobEntry: record
     pc: Pc;
@@ -91,7 +95,11 @@ type
   SqEntry: record
     split: boolean;
     committed: boolean;
-    needs_head: boolean;
+    -- the D bit of each page is clear, and the LO pass found one (STA_DIRTY)
+    dirty: array [Word] of boolean;
+    dirty_wait: boolean;
+    step: Step;
+    walked: boolean;
     -- the pages' answer, which the entry may fail to keep
     faults: array [Word] of boolean;
     half: array [Word] of Half;
@@ -508,6 +516,41 @@ begin
   return false;
 end;
 
+-- a lookup at the head that must read the leaf PTE from memory, so the
+-- store launches a walk of its own and takes its answer. A walk already out
+-- may have read the PTE before the older stores drained, so it is not taken
+-- over.
+function reread(var x: Core; k: SqIdx; w: Word): boolean;
+begin
+  if !PROGRESS then
+    return true;
+  endif;
+  assert x.head_passes < MAX_HEAD_PASSES "the oldest access makes no progress";
+  x.head_passes := x.head_passes + 1;
+  x.head_first := false;
+  if x.sq[k].walked & x.tlb_page = w then
+    x.tlb_kept := false;
+    x.sq[k].walked := false;
+    return true;
+  endif;
+  x.head_asleep := true;
+  if !x.walk_busy then
+    x.walk_busy := true;
+    x.walk_page := w;
+    x.walk_oldest := DTLB_KEEP_OLDEST;
+    x.sq[k].walked := true;
+  endif;
+  return false;
+end;
+
+procedure end_dirty_wait(var x: Core; k: SqIdx);
+begin
+  x.sq[k].dirty_wait := false;
+  undefine x.sq[k].dirty;
+  undefine x.sq[k].step;
+  undefine x.sq[k].walked;
+end;
+
 -- guards, shared by the rules and the progress check
 
 function can_sta(var x: Core; j: RobIdx): boolean;
@@ -524,7 +567,7 @@ begin
   endif;
   k := x.rob[j].slot;
   return x.sq[k].split & !both_decided(x.sq[k].half) & x.rob[j].pred = SQ_SIZE &
-         (store_half(x.sq[k]) = 0 | !x.sq[k].needs_head | j = 0) &
+         (!x.sq[k].dirty_wait | (j = 0 & k = x.sq_head)) &
          (store_half(x.sq[k]) = 0 | x.sq[k].page_held | registers_free(x) > 0) &
          !(j = 0 & x.head_asleep);
 end;
@@ -601,11 +644,12 @@ ruleset order: 0..1 do
   end;
 end;
 
--- dispatch; the split store may need its D bit set at the head, and one of
--- its pages may fault
+-- dispatch; the split store may find either D bit clear, and one of its
+-- pages may fault. In the data run a clear lower D bit comes with a clear
+-- upper one, which differs only in a step that runs in the same event.
 
-ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean;
-        after: boolean do
+ruleset named: SlotOpt; dirty_lo: boolean; dirty_hi: boolean; fault_lo: boolean;
+        fault_hi: boolean; after: boolean do
   rule "dispatch"
     s.rob_count < ROB_SIZE &
     (!after | MIX = 1 & is_store(s.next_pc) &
@@ -616,7 +660,8 @@ ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean;
        i < s.rob_count & s.rob[i].store & s.rob[i].slot = named &
        !s.sq[named].addr_valid
      endexists) &
-    (!head | is_split(s.next_pc)) &
+    (!(dirty_lo | dirty_hi) | is_split(s.next_pc)) &
+    (!dirty_lo | dirty_hi | PROGRESS) &
     (!(fault_lo | fault_hi) | is_split(s.next_pc)) &
     !(fault_lo & fault_hi)
   ==>
@@ -638,7 +683,9 @@ ruleset named: SlotOpt; head: boolean; fault_lo: boolean; fault_hi: boolean;
       s.sq[k].lo_landed := false;
       if s.sq[k].split then
         s.sq[k].page_held := false;
-        s.sq[k].needs_head := head;
+        s.sq[k].dirty[0] := dirty_lo;
+        s.sq[k].dirty[1] := dirty_hi;
+        s.sq[k].dirty_wait := false;
         s.sq[k].faults[0] := fault_lo;
         s.sq[k].faults[1] := fault_hi;
         s.sq[k].half[0] := PENDING;
@@ -672,21 +719,81 @@ ruleset j: RobIdx; w: Word do
   end;
 end;
 
--- one pass of a split store's half. The HI half goes first, and a store
--- whose page needs its D bit set makes that pass at the head. Once both
--- halves are decided, the store faults as a whole or its address becomes
--- known.
+-- one retry of a store that sets D bits at the head, at one step. The
+-- reread of the upper PTE may find that it no longer allows the store (a
+-- PTE changed without sfence.vma), which faults the store.
+procedure head_step(var x: Core; j: RobIdx; lost: boolean);
+var k: SqIdx;
+begin
+  k := x.rob[j].slot;
+  switch x.sq[k].step
+  case REREAD_HI:
+    if reread(x, k, 1) then
+      x.head_passes := 0;
+      if lost then
+        x.sq[k].faults[1] := true;
+        x.sq[k].half[1] := FAULT;
+        x.sq[k].half[0] := DONE;
+        end_dirty_wait(x, k);
+      else
+        x.sq[k].step := DIRTY_LO;
+      endif;
+    endif;
+  case DIRTY_LO:
+    if reread(x, k, 0) then
+      assert !x.sq[k].faults[0] & !x.sq[k].faults[1] & x.sq[k].half[1] = DONE
+        "a D bit was set before both pages were checked";
+      x.head_passes := 0;
+      x.sq[k].dirty[0] := false;
+      if x.sq[k].dirty[1] then
+        x.sq[k].step := DIRTY_HI;
+      else
+        x.sq[k].step := WRITE_LO;
+      endif;
+    endif;
+  case DIRTY_HI:
+    if reread(x, k, 1) then
+      assert !x.sq[k].faults[0] & !x.sq[k].faults[1] & x.sq[k].half[1] = DONE
+        "a D bit was set before both pages were checked";
+      x.head_passes := 0;
+      x.sq[k].dirty[1] := false;
+      x.sq[k].step := WRITE_LO;
+    endif;
+  case WRITE_LO:
+    if lookup(x, j, 0) then
+      x.sq[k].half[0] := DONE;
+      end_dirty_wait(x, k);
+      x.sq[k].addr_valid := true;
+      address_known(x, j, !SPLIT_SEARCH_BOTH);
+      wake(x, k);
+    endif;
+  endswitch;
+end;
 
-ruleset j: RobIdx do
+-- one pass of a split store's half. The HI half goes first and never waits
+-- for the head. A LO pass that finds no fault but either D bit clear waits
+-- (STA_DIRTY) until the store is at the head with the store queue drained,
+-- and then runs the D-bit steps. Once both halves are decided, the store
+-- faults as a whole or its address becomes known.
+
+ruleset j: RobIdx; lost: boolean do
   rule "sta half"
-    can_sta_half(s, j)
+    can_sta_half(s, j) &
+    (!lost | (s.sq[s.rob[j].slot].dirty_wait & s.sq[s.rob[j].slot].step = REREAD_HI))
   ==>
   var k: SqIdx;
       w: Word;
   begin
     k := s.rob[j].slot;
     w := store_half(s.sq[k]);
-    if w = 1 & !s.sq[k].page_held & !register_for(s, j) then
+    if s.sq[k].dirty_wait & PROGRESS then
+      head_step(s, j, lost);
+    elsif s.sq[k].dirty_wait then
+      -- nothing watches the steps in the data run, so they run as one event
+      while s.sq[k].dirty_wait do
+        head_step(s, j, lost);
+      end;
+    elsif w = 1 & !s.sq[k].page_held & !register_for(s, j) then
       -- SA2 keeps nothing, and the HI pass is offered again
     elsif lookup(s, j, w) then
       if w = 1 then
@@ -694,11 +801,22 @@ ruleset j: RobIdx do
       endif;
       if s.sq[k].faults[w] & (w = 0 | SPLIT_KEEP_HI_FAULT) then
         s.sq[k].half[w] := FAULT;
+      elsif w = 0 & s.sq[k].half[1] = DONE & (s.sq[k].dirty[0] | s.sq[k].dirty[1]) then
+        s.sq[k].dirty_wait := true;
+        s.sq[k].walked := false;
+        if s.sq[k].dirty[0] then
+          s.sq[k].step := REREAD_HI;
+        else
+          s.sq[k].step := DIRTY_HI;
+        endif;
       else
         s.sq[k].half[w] := DONE;
       endif;
       if w = 1 & !SPLIT_WAKE_AT_LO then
         wake(s, k);
+      endif;
+      if both_decided(s.sq[k].half) then
+        undefine s.sq[k].dirty;
       endif;
       if both_decided(s.sq[k].half) & !any_fault(s.sq[k].half) then
         s.sq[k].addr_valid := true;

@@ -1,7 +1,10 @@
 MURPHI_DIR := model
 MURPHI_BUILD := build/model
 MURPHI_CFLAGS := -O2 -mcx16
-MURPHI_TIMEOUT := 600
+# a model must finish within five minutes; the limit is CPU time, five minutes a thread, so that a
+# loaded machine does not stop a run that would finish in time on its own threads
+MURPHI_MINUTES := 5
+MURPHI_THREAD_COUNT := $(NPROC)
 
 # lsu pipeline sizes checked, as loads-stores-words
 MURPHI_LSU_SIZES := 1-2-1 2-1-1
@@ -113,26 +116,27 @@ $(MURPHI_BUILD)/lsu_split_stores_data_no_%.m: $(MURPHI_BUILD)/lsu_split_stores_d
 	sed -e 's/^  $*: true;/  $*: false;/' $< > $@
 	grep -q '^  $*: false;' $@
 
-# the ordering and split models run on two threads of a shared machine; a pattern's stem
-# cannot be empty, so the ordering model is named as well
-$(MURPHI_BUILD)/lsu_order.c $(MURPHI_BUILD)/lsu_order_no_%.c: MURPHI_THREADS := --threads 2
-$(MURPHI_BUILD)/lsu_split_%.c: MURPHI_THREADS := --threads 2
+# the ordering and split models run on two threads of a shared machine
+$(MURPHI_BUILD)/lsu_order%: MURPHI_THREAD_COUNT := 2
+$(MURPHI_BUILD)/lsu_split_%: MURPHI_THREAD_COUNT := 2
+
+murphi_cpu_seconds = $$(( $(MURPHI_MINUTES) * 60 * $(MURPHI_THREAD_COUNT) ))
 
 $(MURPHI_BUILD)/%.c: $(MURPHI_BUILD)/%.m
-	rumur --quiet $(MURPHI_THREADS) --output $@ $<
+	rumur --quiet --threads $(MURPHI_THREAD_COUNT) --output $@ $<
 
 $(MURPHI_BUILD)/%.bin: $(MURPHI_BUILD)/%.c
 	$(CC) $(MURPHI_CFLAGS) -o $@ $< -lpthread
 
 $(MURPHI_BUILD)/%.pass: $(MURPHI_BUILD)/%.bin
-	timeout $(MURPHI_TIMEOUT) ./$< > $(MURPHI_BUILD)/$*.log 2>&1 || \
+	( ulimit -t $(murphi_cpu_seconds); exec ./$< ) > $(MURPHI_BUILD)/$*.log 2>&1 || \
 	  { tail -n 40 $(MURPHI_BUILD)/$*.log; echo "model $* failed"; exit 1; }
 	grep -q 'No error found' $(MURPHI_BUILD)/$*.log
 	grep -E 'states, .* fired' $(MURPHI_BUILD)/$*.log | tee $@
 
 # a variant passes when the checker finds an error, not when it times out
 $(MURPHI_BUILD)/%.fail: $(MURPHI_BUILD)/%.bin
-	status=0; timeout $(MURPHI_TIMEOUT) ./$< > $(MURPHI_BUILD)/$*.log 2>&1 || status=$$?; \
+	status=0; ( ulimit -t $(murphi_cpu_seconds); exec ./$< ) > $(MURPHI_BUILD)/$*.log 2>&1 || status=$$?; \
 	  if [ $$status -ne 1 ]; then echo "variant $* not caught (status $$status)"; exit 1; fi
 	sed -n '/error trace for the error/{n;n;p;q}' $(MURPHI_BUILD)/$*.log | tee $@
 	test -s $@
