@@ -69,7 +69,7 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make formal` | the formal proofs in `formal/` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the tree |
 | `make coverage` | line and branch coverage of the RTL under Verilator |
-| `make measure` | the performance figures below |
+| `make measure` | the performance figures below, from runs that share NPROC cores, each stopped after 20 minutes |
 | `make synth` | the core and each unit alone at the ASAP7 slow corner (not in CI) |
 | `make model` | the Murphi protocol models (not in CI) |
 | `make pnr` | each unit, or its parts past 40,000 cells, placed and routed at both corners from its synthesized netlist (not in CI); `doc/implementation.rst` |
@@ -83,7 +83,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Tests, including every program on the core with each retired instruction compared | 197 of 200 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_loop_rate, core_ubtb_disagree, l2_bandwidth_target) | all | `make test` |
-| IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel's run in `make measure`; the later runs of `make measure` did not finish on this tree | at least 1.4 | `make measure` |
+| IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load, before this tree's changes | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
@@ -107,15 +107,20 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 ### Dispatch slots by kernel
 
-Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. The table was taken with the slot events before the other changes of this tree were merged: all four turns of crc32, sort and matmul ran, and the classes of each add up to exactly four times its cycles. The turn runs of `make measure` did not finish on the merged tree, so the other five kernels have no breakdown yet.
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of every kernel ran with the same cycles and instructions, and the classes of each kernel add up to exactly four times its cycles. The runs were made on this tree before the last RTL changes of this release were merged.
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| sort | 55,649 | 0.64 | 35.1% | 18.9% | 32.7% | 27.5% | 0.0% | 4.7% (ST 4.2%, LD 0.5%) | 82.7 |
-| crc32 | 16,425 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.1% (ALU0 53.5%, ALU1 8.4%, ALU-BR 0.1%, ST 0.1%) | 0.3 |
-| matmul | 37,244 | 1.58 | 44.5% | 5.0% | 7.0% | 11.5% | 0.0% | 37.0% (branch records 36.9%) | 7.2 |
+| sort | 53,976 | 0.66 | 37.2% | 20.6% | 33.0% | 24.9% | 0.0% | 4.9% (ST 4.3%, LD 0.5%, ALU-BR 0.1%) | 81.2 |
+| crc32 | 16,433 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.2% (ALU0 52.7%, ALU1 9.2%, ALU-BR 0.2%, ST 0.1%) | 0.3 |
+| matmul | 22,054 | 2.67 | 75.7% | 8.8% | 13.5% | 10.7% | 0.0% | 0.2% (LD 0.1%) | 7.2 |
+| list | 21,958 | 1.28 | 32.1% | 0.2% | 0.2% | 4.6% | 0.0% | 63.1% (LD 59.3%, ALU1 2.7%, ALU0 0.8%, ALU-BR 0.1%) | 0.2 |
+| strsearch | 48,479 | 1.03 | 45.8% | 20.1% | 13.3% | 15.8% | 0.0% | 25.1% (ALU-BR 9.8%, LD 8.7%, ALU0 4.3%, SQ 1.1%, ALU1 0.9%, branch records 0.3%) | 18.4 |
+| hash | 89,498 | 0.84 | 44.3% | 23.4% | 21.2% | 29.3% | 0.0% | 5.1% (ALU-BR 2.8%, SQ 1.6%, ST 0.3%, ALU0 0.3%) | 38.9 |
+| sieve | 29,944 | 1.63 | 41.4% | 0.8% | 1.2% | 32.4% | 0.0% | 25.0% (branch records 13.6%, SQ 11.3%) | 1.2 |
+| fsm | 49,368 | 1.00 | 43.1% | 18.5% | 22.8% | 24.6% | 0.0% | 9.5% (ST 9.1%, ALU-BR 0.2%, branch records 0.2%) | 33.5 |
 
-Sort loses most to the front end after its data-dependent mispredicts (empty after a redirect, then empty). crc32's ALU queues fill behind its loop-carried chain through the table load, and a group that finds both twins full is counted against ALU0, the first queue checked. Matmul lost 36.9% of its slots while decode held a group for a free entry of the 32-entry branch record queue, which frees entries only at commit. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints.
+A group that finds both ALU twins full is counted against ALU0, the first queue checked. No kernel lost a slot to the ROB, the LQ, free registers or checkpoints. The known issues give the cause of each kernel's largest loss.
 
 ### Area and timing by unit
 
@@ -156,10 +161,17 @@ The ten worst failing path groups of the whole core, by the register at the end 
 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
-- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul, before the merge, to the branch record queue (36.9%). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
+- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`, on this tree before the last RTL changes of this release were merged). This is the third attempt at the figure. The largest loss of each kernel, by the slot events (table above), and its cause:
+  - sort (0.66): 33.0% of its slots are empty after a redirect and 20.6% are squashed, with 81.2 mispredicts a thousand instructions on its data-dependent compares.
+  - hash (0.84): 29.3% empty, with 21.2% empty after a redirect and 23.4% squashed at 38.9 mispredicts a thousand instructions. That the plain empty slots are the refill of the front end after each redirect is inferred, not counted.
+  - fsm (1.00): 24.6% empty and 22.8% empty after a redirect, with 18.5% squashed at 33.5 mispredicts a thousand instructions on its input-dependent state branches. The plain empty slots are taken to be the front end's refill, as for hash (inferred). It also loses 9.1% to the ST queue, which takes one store a cycle.
+  - strsearch (1.03): 15.8% empty and 13.3% empty after a redirect, with 20.1% squashed at 18.4 mispredicts a thousand instructions. ALU-BR (9.8%) and LD (8.7%) follow, from the compare-and-branch and the byte load of its inner loop (inferred from the code).
+  - crc32 (1.12): 52.7% blocked on ALU0 and 9.2% on ALU1, with no mispredicts and no D-cache misses in the window. The ALU queues fill behind the loop-carried chain through the table load (inferred from the code).
+  - list (1.28): 59.3% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
+  - sieve (1.63): 32.4% empty, then 13.6% waiting for the branch record queue and 11.3% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while the loop of one fetch block runs at about two cycles a round (inferred from the micro-BTB's loop rate below).
+  - matmul (2.67): 13.5% empty after a redirect, 10.7% empty and 8.8% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
 - The micro-BTB launches a block a cycle in the fetch unit's own testbench, but on the core a loop of one block took 2.24 cycles a round against one, and matmul's inner loop, which spans two blocks, 3.78 against its load-pipe bound of two (`make measure` with the micro-BTB, before the other changes of this tree were merged). Training and lookup share the predictor arrays' one read port, so each round also spends a read on its branch record. core_ubtb_loop_rate and core_ubtb_disagree fail on these rates and are listed in `dv/known_failures.txt`.
 - straddle_loop's loop closed by a straddling branch (2.40 cycles a round) is slower than the same loop inside one block (2.24), because the micro-BTB holds no straddling branch (`make measure`).
-- Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
 - The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
