@@ -1285,7 +1285,7 @@ Results
    * - Split loads, progress
      - 2 split loads, 1 store, otherwise as the progress run
      - 600,778
-     - 192
+     - 196
      - no error
    * - Split stores, data
      - 2 split stores, 1 load of one doubleword
@@ -1306,13 +1306,13 @@ several times those of an idle machine. ``make model`` limits each run to
 five minutes of CPU time on each of its threads, not to five minutes of
 wall time, so that a loaded machine does not stop it.
 Each of the ordering model's five rules, removed alone, gives an error
-after at most 136,373 states (16 s). Each of the split-store model's five
+after at most 136,373 states (16 s). With the D-bit steps at the head, each of the split-store model's five
 data rules, removed alone, gives an error in the data run after at most
-81,927 states (17 s), and each of its two progress rules in the progress
-run after at most 270,452 states (22 s) (``make model-variants``). Without
-``SPLIT_BUFFER_FOR_OLDEST`` the split-load run fails after 1,020 states,
+114,049 states (28 s), and each of its two progress rules in the progress
+run after at most 452,200 states (41 s) (``make model-variants``). Without
+``SPLIT_BUFFER_FOR_OLDEST`` the split-load run fails after 286 states,
 and without ``PAGE_REGISTER_FOR_FRONTIER`` the split-store data run after
-10,868 states.
+5,591 states.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
