@@ -84,16 +84,16 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 |---|---|---|---|
 | Tests, including every program on the core with each retired instruction compared | 197 of 200 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_loop_rate, core_ubtb_disagree, l2_bandwidth_target) | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
-| Dependent load chain (load-to-use) | 4.00 cycles a load, before this tree's changes | 4 | `make measure` |
-| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
-| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,600 cycles), with the three-packet fetch buffer before the other changes of this tree were merged; the loop's closing branch takes the rest | 4 | `make measure` |
-| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, with the three-packet fetch buffer before the other changes of this tree were merged | at most 3, the bound of the three ALU pipes | `make measure` |
+| Dependent load chain (load-to-use) | 4.00 cycles a load, on this tree before the last RTL changes of this release were merged | 4 | `make measure` |
+| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.4 over 1,076 mispredicts, and 14.4 over the 351 whose branch had its operands ready at dispatch, on this tree before the last RTL changes of this release were merged | at most 13 in the best case | `make measure` (mispredict_latency) |
+| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles), on this tree before the last RTL changes of this release were merged; the loop's closing branch takes the rest | 4 | `make measure` |
+| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, on this tree before the last RTL changes of this release were merged | at most 3, the bound of the three ALU pipes | `make measure` |
 | Loop of one fetch block, and matmul's inner loop of two blocks | 2.24 and 3.78 cycles a round on the core with the micro-BTB, before the other changes of this tree were merged (on the merged tree matmul's warm pass takes 22,054 cycles, against 39,077 before this tree, and core_ubtb_loop_rate still fails); the fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure`, `make test` (fetch, core_ubtb_loop_rate) |
-| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.24 with the branch inside one block, before the other changes of this tree were merged | none stated | `make measure` |
-| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
-| L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
+| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.40 cycles a round, against 2.21 with the branch inside one block, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
+| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls), on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
+| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
-| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
+| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
@@ -171,13 +171,13 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
   - sieve (1.63): 32.4% empty, then 13.6% waiting for the branch record queue and 11.3% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while the loop of one fetch block runs at about two cycles a round (inferred from the micro-BTB's loop rate below).
   - matmul (2.67): 13.5% empty after a redirect, 10.7% empty and 8.8% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
 - The micro-BTB launches a block a cycle in the fetch unit's own testbench, but on the core a loop of one block took 2.24 cycles a round against one, and matmul's inner loop, which spans two blocks, 3.78 against its load-pipe bound of two (`make measure` with the micro-BTB, before the other changes of this tree were merged). Training and lookup share the predictor arrays' one read port, so each round also spends a read on its branch record. core_ubtb_loop_rate and core_ubtb_disagree fail on these rates and are listed in `dv/known_failures.txt`.
-- straddle_loop's loop closed by a straddling branch (2.40 cycles a round) is slower than the same loop inside one block (2.24), because the micro-BTB holds no straddling branch (`make measure`).
+- straddle_loop's loop closed by a straddling branch (2.40 cycles a round) is slower than the same loop inside one block (2.21), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
 - The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
-- The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, and its progress runs have no store-set predictor. It keeps each D bit as one flag of the store and PTEs have no values in it, so a PTE changed in memory is covered only as a fault found by the reread of the upper PTE at the head, and in its data runs the D-bit steps at the head run as one event.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
