@@ -150,7 +150,7 @@ MEASURE_CHASE_LOADS := 8192
 # rounds of each loop in straddle_loop's warm pass (TRIPS in its source)
 MEASURE_STRADDLE_TRIPS := 400
 MEASURE_PROBE := dv/checkers/dgf_latency_probe.sv
-# a run that has not ended after this many seconds has hung; the longest takes a few minutes
+# a run that has not ended after this many seconds has hung; the longest took 12 minutes on a loaded machine
 MEASURE_TIMEOUT := 1200
 
 # written once, since runs in parallel would read it while another one rewrites it
@@ -183,7 +183,7 @@ MEASURE_SLOTS := $(TB_ROOT)/../scripts/slot_breakdown.py
 
 MEASURE_LOGS := $(addprefix $(MEASURE_DIR)/,$(addsuffix .log,$(MEASURE_RUNS) $(MEASURE_TURN_RUNS)))
 
-# the runs share NPROC cores as in make test, since one after another they take over an hour
+# the 42 runs share NPROC cores as in make test; one after another they run for well over an hour
 measure:
 	@$(MAKE) --no-print-directory -k -j$(NPROC) $(MEASURE_LOGS)
 	@for k in $(MEASURE_KERNELS); do \
