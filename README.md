@@ -69,7 +69,7 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make formal` | the formal proofs in `formal/` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the tree |
 | `make coverage` | line and branch coverage of the RTL under Verilator |
-| `make measure` | the performance figures below |
+| `make measure` | the performance figures below, from runs that share NPROC cores, each stopped after 20 minutes |
 | `make synth` | the core and each unit alone at the ASAP7 slow corner (not in CI) |
 | `make model` | the Murphi protocol models (not in CI) |
 | `make pnr` | each unit, or its parts past 40,000 cells, placed and routed at both corners from its synthesized netlist (not in CI); `doc/implementation.rst` |
@@ -83,19 +83,19 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | Tests, including every program on the core with each retired instruction compared | 197 of 200 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_loop_rate, core_ubtb_disagree, l2_bandwidth_target) | all | `make test` |
-| IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel's run in `make measure`; the later runs of `make measure` did not finish on this tree | at least 1.4 | `make measure` |
-| Dependent load chain (load-to-use) | 4.00 cycles a load, before this tree's changes | 4 | `make measure` |
-| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.7 over 1,072 mispredicts, and 14.6 over the 834 whose branch had its operands ready at dispatch (with the slot events, before the other changes of this tree were merged) | at most 13 in the best case | `make measure` (mispredict_latency) |
-| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles) on this tree; the loop's closing branch takes the rest | 4 | `make measure` |
-| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle (10,324 in 3,480 cycles) on this tree | at most 3, the bound of the three ALU pipes | `make measure` |
+| IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
+| Dependent load chain (load-to-use) | 4.00 cycles a load, on this tree before the last RTL changes of this release were merged | 4 | `make measure` |
+| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.4 over 1,076 mispredicts, and 14.4 over the 351 whose branch had its operands ready at dispatch, on this tree before the last RTL changes of this release were merged | at most 13 in the best case | `make measure` (mispredict_latency) |
+| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles), on this tree before the last RTL changes of this release were merged; the loop's closing branch takes the rest | 4 | `make measure` |
+| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, on this tree before the last RTL changes of this release were merged | at most 3, the bound of the three ALU pipes | `make measure` |
 | Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop (2.21 before settled records skipped their training read), and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles, against 22,054 before). Traced on the core, the one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, so core_ubtb_loop_rate still fails. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate) |
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.35 with the branch inside one block | none stated | `make measure` |
-| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 97.0% of returns (calls), before this tree's front-end changes | none stated | `make measure` |
-| L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
+| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls), on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
+| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
-| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 499,392 (156 macros), with the load queue's replay payload in two register-file macros | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -322.8 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
+| Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
@@ -107,15 +107,20 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 ### Dispatch slots by kernel
 
-Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. The rows of sort and crc32 were taken with the slot events before the other changes of this tree were merged, and the row of matmul on this tree after settled branch records skip their training read: all four turns of each ran, and the classes of each add up to exactly four times its cycles. The turn runs of `make measure` did not finish on the merged tree, so the other five kernels have no breakdown yet.
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of every kernel ran with the same cycles and instructions, and the classes of each kernel add up to exactly four times its cycles. The runs were made on this tree before the last RTL changes of this release were merged.
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| sort | 55,649 | 0.64 | 35.1% | 18.9% | 32.7% | 27.5% | 0.0% | 4.7% (ST 4.2%, LD 0.5%) | 82.7 |
-| crc32 | 16,425 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.1% (ALU0 53.5%, ALU1 8.4%, ALU-BR 0.1%, ST 0.1%) | 0.3 |
-| matmul | 21,984 | 2.68 | 75.7% | 8.7% | 11.8% | 12.3% | 0.0% | 0.1% (LD 0.1%) | 7.2 |
+| sort | 53,976 | 0.66 | 37.2% | 20.6% | 33.0% | 24.9% | 0.0% | 4.9% (ST 4.3%, LD 0.5%, ALU-BR 0.1%) | 81.2 |
+| crc32 | 16,433 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.2% (ALU0 52.7%, ALU1 9.2%, ALU-BR 0.2%, ST 0.1%) | 0.3 |
+| matmul | 22,054 | 2.67 | 75.7% | 8.8% | 13.5% | 10.7% | 0.0% | 0.2% (LD 0.1%) | 7.2 |
+| list | 21,958 | 1.28 | 32.1% | 0.2% | 0.2% | 4.6% | 0.0% | 63.1% (LD 59.3%, ALU1 2.7%, ALU0 0.8%, ALU-BR 0.1%) | 0.2 |
+| strsearch | 48,479 | 1.03 | 45.8% | 20.1% | 13.3% | 15.8% | 0.0% | 25.1% (ALU-BR 9.8%, LD 8.7%, ALU0 4.3%, SQ 1.1%, ALU1 0.9%, branch records 0.3%) | 18.4 |
+| hash | 89,498 | 0.84 | 44.3% | 23.4% | 21.2% | 29.3% | 0.0% | 5.1% (ALU-BR 2.8%, SQ 1.6%, ST 0.3%, ALU0 0.3%) | 38.9 |
+| sieve | 29,944 | 1.63 | 41.4% | 0.8% | 1.2% | 32.4% | 0.0% | 25.0% (branch records 13.6%, SQ 11.3%) | 1.2 |
+| fsm | 49,368 | 1.00 | 43.1% | 18.5% | 22.8% | 24.6% | 0.0% | 9.5% (ST 9.1%, ALU-BR 0.2%, branch records 0.2%) | 33.5 |
 
-Sort loses most to the front end after its data-dependent mispredicts (empty after a redirect, then empty). crc32's ALU queues fill behind its loop-carried chain through the table load, and a group that finds both twins full is counted against ALU0, the first queue checked. Matmul lost 36.9% of its slots to the branch record queue before the merge, and loses none now that records leave the queue once read. Its losses are the empty slots around its inner loop's mispredicted exit. No kernel measured lost a slot to the ROB, the LQ, the SQ or checkpoints.
+A group that finds both ALU twins full is counted against ALU0, the first queue checked. No kernel lost a slot to the ROB, the LQ, free registers or checkpoints. The known issues give the cause of each kernel's largest loss.
 
 ### Area and timing by unit
 
@@ -156,7 +161,15 @@ The ten worst failing path groups of the whole core in its last run, by the regi
 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
-- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`). This is the third attempt at the figure. By the slot events, sort loses its slots to the front end after data-dependent mispredicts (82.7 a thousand instructions, with 32.7% of its slots empty after a redirect), crc32 to its ALU queues, which fill behind its loop-carried chain through the table load (53.5% blocked on ALU0), and matmul to the mispredicted exit of its inner loop (11.8% of its slots empty after a redirect, and none lost to the branch record queue, against 36.9% before the merge). Hash and fsm, by the earlier event counts, are held by data-dependent mispredicts like sort, and list by its single load pipe, which oldest-first select gives to the node's value load before its next-pointer load. The slot breakdown of the other five kernels on the merged tree is not measured yet.
+- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`, on this tree before the last RTL changes of this release were merged). This is the third attempt at the figure. The largest loss of each kernel, by the slot events (table above), and its cause:
+  - sort (0.66): 33.0% of its slots are empty after a redirect and 20.6% are squashed, with 81.2 mispredicts a thousand instructions on its data-dependent compares.
+  - hash (0.84): 29.3% empty, with 21.2% empty after a redirect and 23.4% squashed at 38.9 mispredicts a thousand instructions. That the plain empty slots are the refill of the front end after each redirect is inferred, not counted.
+  - fsm (1.00): 24.6% empty and 22.8% empty after a redirect, with 18.5% squashed at 33.5 mispredicts a thousand instructions on its input-dependent state branches. The plain empty slots are taken to be the front end's refill, as for hash (inferred). It also loses 9.1% to the ST queue, which takes one store a cycle.
+  - strsearch (1.03): 15.8% empty and 13.3% empty after a redirect, with 20.1% squashed at 18.4 mispredicts a thousand instructions. ALU-BR (9.8%) and LD (8.7%) follow, from the compare-and-branch and the byte load of its inner loop (inferred from the code).
+  - crc32 (1.12): 52.7% blocked on ALU0 and 9.2% on ALU1, with no mispredicts and no D-cache misses in the window. The ALU queues fill behind the loop-carried chain through the table load (inferred from the code).
+  - list (1.28): 59.3% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
+  - sieve (1.63): 32.4% empty, then 13.6% waiting for the branch record queue and 11.3% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while the loop of one fetch block runs at about two cycles a round (inferred from the micro-BTB's loop rate below).
+  - matmul (2.67): 13.5% empty after a redirect, 10.7% empty and 8.8% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
 - A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. Its loop of two blocks, run by hand in a copy of the program without the first three checks, takes 2,005 cycles for 1,000 rounds, within its range of 2,000 to 2,016. matmul's warm pass changed little (21,984 cycles against 22,054). Its slot events show no slot lost to the record queue any more (36.9% before the merge), and the rest goes to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions, 11.8% of the slots empty after a redirect and 12.3% otherwise empty). core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
@@ -164,9 +177,9 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The core is 499,392 cells against the limit of 500,000 (`make synth`, whole core), 608 under it, after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and its replay payload in two register-file macros 10,671 (dgf_lsu alone); dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, from 106,454; by the breakdown before the payload macros the store queue was about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300, and its data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
 - Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 322.8 ps. The worst groups (timing table above) are fma's fourth stage, the FP and integer dividers' iterations, fp1's rounding, the issue queues and the BTB macros' inputs. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. Decode's fetch-buffer flags no longer fail in the whole core (-206.8 and -280.5 ps in earlier runs, 148 end points), since instruction starts are marked as each packet enters the buffer and the pick of four and the buffer update read those marks; two earlier reworks of the aligner had made that loop worse (-566.7 and -377.5 ps) and were not kept. The decode paths that still fail in the whole core run from the D2 register through decode and the redirect priority into the redirect link (-103.6 ps, 46 end points, against -287.5 ps in a run with the start marks before fusion tested its immediates without their sum), the redirect pc and the output register, and from the fetch buffer's flags through the pick into the upper halfword of the fourth slot's D2 register (-72.5 ps, 23 end points). Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. The D-cache's miss registers, which failed by up to 183.8 ps in the whole core on paths from the load pipe's DC1 register, now take a free register's line, way, prefetch bit and write-back hold from every lookup, so the late allocate only changes the state, and dgf_dcache alone meets the clock with 47.4 ps to spare. dgf_lsu misses by 0.7 ps at the replay announce output (wakeup.replay_pdst_valid), whose path runs from the load queue's head pointer through the oldest-open and replay picks, and its layout estimate meets the clock with 69 ps to spare; it met the clock by 0.3 ps before the replay payload moved to macros, and reworks of the replay pick (a registered head mask, the two picks side by side, a wake bit formed in each entry) ended between -198 and -55 ps and were not kept. In one whole-core run dgf_lsu had 8 failing end points, the worst -42.8 ps at the store queue's head rob register (`u_lsu.u_sq.head_rob`), which follows the head pointer's advance. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
-- The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
+- The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
-- The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, its progress runs have no store-set predictor, and a split store's HI pass in it may still wait for the ROB head to set a D bit, where the RTL now sets both D bits at the head only after both pages have been checked.
+- The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, and its progress runs have no store-set predictor. It keeps each D bit as one flag of the store and PTEs have no values in it, so a PTE changed in memory is covered only as a fault found by the reread of the upper PTE at the head, and in its data runs the D-bit steps at the head run as one event.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
 - dgf_dcache, dgf_rename, dgf_l2, dgf_lsu and its store queue were split into modules. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 70 are logic; the longest part of dgf_l2, rtl/l2/dgf_l2_pipe.sv, has 582 lines.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
