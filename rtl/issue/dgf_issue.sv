@@ -104,19 +104,7 @@ module dgf_issue
   wake_t   [       FP_WAKES-1:0] fp_wake_last;
   cancel_t [    INT_CANCELS-1:0] int_cancel;
   cancel_t                       fp_cancel;
-
-  // An operand taken from a single-cycle micro-op dropped in RF1 was woken on
-  // that lane's port in the cycle before, so port and kind find it.
-  function automatic logic cancel_hit(preg_t preg, logic is_fp, src_kind_e kind,
-                                      logic [PORT_W-1:0] port, cancel_t [INT_CANCELS-1:0] ic,
-                                      cancel_t fc);
-    logic hit;
-    hit = is_fp ? fc.valid && fc.pdst == preg : ic[0].valid && ic[0].pdst == preg;
-    for (int c = 1; c < INT_CANCELS; c++) begin
-      hit |= !is_fp && ic[c].valid && kind == SRC_EX && port == PORT_W'(c - 1);
-    end
-    return hit;
-  endfunction
+  cancel_t                       load_cancel;
 
   // select
   logic [    LANES-1:0]                                sel_valid;
@@ -124,6 +112,14 @@ module dgf_issue
   uop_t [    LANES-1:0]                                sel_uop;
   logic [    LANES-1:0][         SRCS-1:0][       1:0] sel_age;
   logic [    LANES-1:0][         SRCS-1:0][PORT_W-1:0] sel_port;
+  logic [    LANES-1:0][         SRCS-1:0]             sel_cancel;
+  logic [    LANES-1:0]                                sel_kill;
+  logic [    LANES-1:0][         SRCS-1:0]             sel_reads;
+  uop_t [    LANES-1:0]                                check_uop;
+  logic [    LANES-1:0]                                sel_wake;
+  preg_t [   LANES-1:0]                                sel_pdst;
+  logic [    LANES-1:0][QUEUE_INDEX_W-1:0]             check_index;
+  logic [    LANES-1:0][         SRCS-1:0]             check_load_cancel;
   logic [    LANES-1:0]                                select_block;
   logic [    LANES-1:0]                                rearm_valid;
   logic [    LANES-1:0]                                retry_valid;
@@ -169,6 +165,7 @@ module dgf_issue
     t.brmask = u.brmask;
     return t;
   endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar q = 0; q < NUM_PIPES; q++) begin : g_queue
@@ -182,6 +179,12 @@ module dgf_issue
     uop_t [Selects-1:0]                                uop;
     logic [Selects-1:0][         SRCS-1:0][       1:0] age;
     logic [Selects-1:0][         SRCS-1:0][PORT_W-1:0] port;
+    logic [Selects-1:0][         SRCS-1:0]             cancel;
+    logic [Selects-1:0]                                kill;
+    logic [Selects-1:0][         SRCS-1:0]             reads;
+    uop_t [Selects-1:0]                                check;
+    logic [Selects-1:0]                                wake;
+    preg_t [Selects-1:0]                               pdst;
 
     uop_t [Selects-1:0]                                payload;
 
@@ -204,6 +207,7 @@ module dgf_issue
         .fp_wake_last (fp_wake_last),
         .int_cancel   (int_cancel),
         .fp_cancel    (fp_cancel),
+        .load_cancel  (load_cancel),
         .select_block (select_block[FirstLane+:Selects]),
         .head_valid   (commit.head_valid),
         .head         (commit.head),
@@ -219,6 +223,14 @@ module dgf_issue
         .select_uop   (uop),
         .select_age   (age),
         .select_port  (port),
+        .select_cancel(cancel),
+        .select_kill  (kill),
+        .select_reads (reads),
+        .check_uop    (check),
+        .select_wake  (wake),
+        .select_pdst  (pdst),
+        .check_index  (check_index[FirstLane+:Selects]),
+        .check_load_cancel(check_load_cancel[FirstLane+:Selects]),
         .payload_index(payload_index[FirstLane+:Selects]),
         .payload_uop  (payload),
         .rearm_valid  (rearm_valid[FirstLane+:Selects]),
@@ -239,6 +251,12 @@ module dgf_issue
       assign sel_uop[FirstLane+k] = uop[k];
       assign sel_age[FirstLane+k] = age[k];
       assign sel_port[FirstLane+k] = port[k];
+      assign sel_cancel[FirstLane+k] = cancel[k];
+      assign sel_kill[FirstLane+k] = kill[k];
+      assign sel_reads[FirstLane+k] = reads[k];
+      assign check_uop[FirstLane+k] = check[k];
+      assign sel_wake[FirstLane+k] = wake[k];
+      assign sel_pdst[FirstLane+k] = pdst[k];
     end
   end
 
@@ -261,8 +279,21 @@ module dgf_issue
   uop_t     [       LANES-1:0]                       ex_uop_d;
   xlen_t    [       LANES-1:0][SRCS-1:0]             ex_src_d;
 
+  // RF1 reads the fields it uses from the entry, which keeps the select's fanout short in IS
+  lane_op_t [LANES-1:0] rf1_op;
+
   always_comb begin
-    for (int l = 0; l < LANES; l++) payload_index[l] = rf2_q[l].index;
+    for (int l = 0; l < LANES; l++) begin
+      check_index[l]   = rf1_q[l].index;
+      payload_index[l] = rf2_q[l].index;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      rf1_op[l]     = rf1_q[l];
+      rf1_op[l].uop = narrow(check_uop[l]);
+    end
   end
 
   // IS: operand sources, and a micro-op whose bypassed producer is cancelled
@@ -272,12 +303,10 @@ module dgf_issue
       is_op[l].valid = sel_valid[l];
       is_op[l].dead  = 1'b0;
       is_op[l].index = sel_index[l];
-      is_op[l].uop   = sel_uop[l];
+      is_op[l].uop   = '0;
       is_op[l].port  = sel_port[l];
       for (int s = 0; s < SRCS; s++) begin
-        if (!lane_reads(l, sel_uop[l], s)) begin
-          is_op[l].kind[s] = SRC_NONE;
-        end else if (!src_fp(sel_uop[l], s) && src_preg(sel_uop[l], s) == '0) begin
+        if (!sel_reads[l][s]) begin
           is_op[l].kind[s] = SRC_NONE;
         end else if (sel_age[l][s] == AGE_EX) begin
           is_op[l].kind[s] = SRC_EX;
@@ -286,18 +315,8 @@ module dgf_issue
         end else begin
           is_op[l].kind[s] = SRC_FILE;
         end
-        if ((is_op[l].kind[s] == SRC_EX || is_op[l].kind[s] == SRC_RF2) && cancel_hit(
-                src_preg(
-                    sel_uop[l], s
-                ),
-                src_fp(
-                    sel_uop[l], s
-                ),
-                is_op[l].kind[s],
-                sel_port[l][s],
-                int_cancel,
-                fp_cancel
-            )) begin
+        // the queue compares the entry's own sources with this cycle's cancels
+        if ((is_op[l].kind[s] == SRC_EX || is_op[l].kind[s] == SRC_RF2) && sel_cancel[l][s]) begin
           is_op[l].dead = 1'b1;
         end
       end
@@ -315,11 +334,11 @@ module dgf_issue
 
   always_comb begin
     for (int l = 0; l < SHARED_LANES; l++) begin
-      alloc_valid[l] = rf1_q[l].valid && !rf1_q[l].dead;
-      alloc_rob[l]   = rf1_q[l].uop.rob;
+      alloc_valid[l] = rf1_op[l].valid && !rf1_op[l].dead;
+      alloc_rob[l]   = rf1_op[l].uop.rob;
       for (int s = 0; s < 2; s++) begin
-        alloc_need[l][s] = rf1_q[l].kind[s] == SRC_FILE;
-        alloc_preg[l][s] = src_preg(rf1_q[l].uop, s);
+        alloc_need[l][s] = rf1_op[l].kind[s] == SRC_FILE;
+        alloc_preg[l][s] = src_preg(rf1_op[l].uop, s);
       end
     end
   end
@@ -344,24 +363,18 @@ module dgf_issue
       logic load_hit;
       load_hit = 1'b0;
       for (int s = 0; s < SRCS; s++) begin
-        if (rf1_q[l].kind[s] == SRC_EX || rf1_q[l].kind[s] == SRC_RF2) begin
-          if (src_fp(rf1_q[l].uop, s)) begin
-            load_hit |= wakeup.load_cancel && wakeup.load_cancel_fp &&
-                wakeup.load_cancel_pdst == src_preg(rf1_q[l].uop, s);
-          end else begin
-            load_hit |= wakeup.load_cancel && !wakeup.load_cancel_fp &&
-                wakeup.load_cancel_pdst == src_preg(rf1_q[l].uop, s);
-          end
+        if (rf1_op[l].kind[s] == SRC_EX || rf1_op[l].kind[s] == SRC_RF2) begin
+          load_hit |= check_load_cancel[l][s];
         end
       end
-      kill_rf1[l] = rf1_q[l].valid && dies(rf1_q[l].uop.brmask, kill_mask, flush.valid);
-      squash_rf1[l] = rf1_q[l].valid &&
-          (rf1_q[l].dead || load_hit || (l < SHARED_LANES && !granted[l]));
+      kill_rf1[l] = rf1_op[l].valid && dies(rf1_op[l].uop.brmask, kill_mask, flush.valid);
+      squash_rf1[l] = rf1_op[l].valid &&
+          (rf1_op[l].dead || load_hit || (l < SHARED_LANES && !granted[l]));
       rearm_valid[l] = squash_rf1[l] && !kill_rf1[l];
-      rearm_index[l] = rf1_q[l].index;
-      rf2_d[l] = rf1_q[l];
-      rf2_d[l].valid = rf1_q[l].valid && !squash_rf1[l] && !kill_rf1[l];
-      rf2_d[l].uop.brmask = clear_tag(rf1_q[l].uop.brmask, branch.valid, branch.tag);
+      rearm_index[l] = rf1_op[l].index;
+      rf2_d[l] = rf1_op[l];
+      rf2_d[l].valid = rf1_op[l].valid && !squash_rf1[l] && !kill_rf1[l];
+      rf2_d[l].uop.brmask = clear_tag(rf1_op[l].uop.brmask, branch.valid, branch.tag);
 
       kill_rf2[l] = rf2_q[l].valid && dies(rf2_q[l].uop.brmask, kill_mask, flush.valid);
       squash_rf2[l] = (l == LANE_LD) && rf2_q[l].valid && wakeup.replay_announce;
@@ -371,23 +384,25 @@ module dgf_issue
       release_index[l] = rf2_q[l].index;
 
       rf1_d[l] = is_op[l];
-      rf1_d[l].uop = narrow(is_op[l].uop);
-      rf1_d[l].uop.brmask = clear_tag(is_op[l].uop.brmask, branch.valid, branch.tag);
-      rf1_d[l].valid = is_op[l].valid && !dies(is_op[l].uop.brmask, kill_mask, flush.valid);
+      rf1_d[l].valid = is_op[l].valid && !sel_kill[l];
     end
   end
 
   // cancels: a load miss, and single-cycle micro-ops dropped in RF1 after
   // they woke their dependents in IS
   always_comb begin
-    int_cancel[0].valid = wakeup.load_cancel && !wakeup.load_cancel_fp;
-    int_cancel[0].pdst = wakeup.load_cancel_pdst;
+    load_cancel.valid = wakeup.load_cancel && !wakeup.load_cancel_fp;
+    load_cancel.pdst = wakeup.load_cancel_pdst;
     fp_cancel.valid = wakeup.load_cancel && wakeup.load_cancel_fp;
     fp_cancel.pdst = wakeup.load_cancel_pdst;
+  end
+
+  always_comb begin
+    int_cancel[0] = load_cancel;
     for (int l = 0; l < 3; l++) begin
-      int_cancel[1+l].valid = squash_rf1[l] && int_dest(rf1_q[l].uop) &&
-          rf1_q[l].uop.f.fu != FU_CSR;
-      int_cancel[1+l].pdst = rf1_q[l].uop.pdst;
+      int_cancel[1+l].valid = squash_rf1[l] && int_dest(rf1_op[l].uop) &&
+          rf1_op[l].uop.f.fu != FU_CSR;
+      int_cancel[1+l].pdst = rf1_op[l].uop.pdst;
     end
   end
 
@@ -429,10 +444,10 @@ module dgf_issue
 
   logic [2:0] divides;
   logic [2:0] fp_divides;
-  assign divides[0] = lane_has(rf1_q[LANE_MULDIV], FU_DIV);
+  assign divides[0] = lane_has(rf1_op[LANE_MULDIV], FU_DIV);
   assign divides[1] = lane_has(rf2_q[LANE_MULDIV], FU_DIV);
   assign divides[2] = ex_valid_q[LANE_MULDIV] && ex_uop_q[LANE_MULDIV].f.fu == FU_DIV;
-  assign fp_divides[0] = lane_has(rf1_q[LANE_FP1], FU_FDIV);
+  assign fp_divides[0] = lane_has(rf1_op[LANE_FP1], FU_FDIV);
   assign fp_divides[1] = lane_has(rf2_q[LANE_FP1], FU_FDIV);
   assign fp_divides[2] = ex_valid_q[LANE_FP1] && ex_uop_q[LANE_FP1].f.fu == FU_FDIV;
   assign div_in_flight = |divides;
@@ -484,7 +499,6 @@ module dgf_issue
   logic        replay_fp_q;
 
   // events that wake a destination this cycle
-  logic        alu_wake         [3];
   logic        csr_wake;
   logic        mul_wake;
   logic        i2f_wake;
@@ -502,17 +516,16 @@ module dgf_issue
     uop_t fp1_rf1;
     uop_t fp1_rf2;
     fu_e  md_fu;
-    fp1_rf1 = rf1_q[LANE_FP1].uop;
+    fp1_rf1 = rf1_op[LANE_FP1].uop;
     fp1_rf2 = rf2_q[LANE_FP1].uop;
     md_fu   = rf2_q[LANE_MULDIV].uop.f.fu;
-    for (int l = 0; l < 3; l++) alu_wake[l] = sel_valid[l] && sel_uop[l].f.fu != FU_CSR;
     // a csr runs at the head, so none of its operands comes from a load in
     // its shadow, and its wake waits only for the read ports
-    csr_wake = rf1_q[LANE_ALUBR].valid && rf1_q[LANE_ALUBR].uop.f.fu == FU_CSR &&
-        !rf1_q[LANE_ALUBR].dead && granted[LANE_ALUBR] && !kill_rf1[LANE_ALUBR];
+    csr_wake = rf1_op[LANE_ALUBR].valid && rf1_op[LANE_ALUBR].uop.f.fu == FU_CSR &&
+        !rf1_op[LANE_ALUBR].dead && granted[LANE_ALUBR] && !kill_rf1[LANE_ALUBR];
     mul_wake = rf2_q[LANE_MULDIV].valid && !kill_rf2[LANE_MULDIV] && md_fu == FU_MUL;
     i2f_wake = rf2_q[LANE_MULDIV].valid && !kill_rf2[LANE_MULDIV] && md_fu == FU_I2F;
-    fp1_short_wake = rf1_q[LANE_FP1].valid && !squash_rf1[LANE_FP1] && !kill_rf1[LANE_FP1] &&
+    fp1_short_wake = rf1_op[LANE_FP1].valid && !squash_rf1[LANE_FP1] && !kill_rf1[LANE_FP1] &&
         fp1_rf1.f.fu != FU_FDIV && fp1_short(fp1_rf1);
     fp1_long_wake = rf2_q[LANE_FP1].valid && !kill_rf2[LANE_FP1] && fp1_rf2.f.fu != FU_FDIV &&
         !fp1_short(fp1_rf2);
@@ -520,7 +533,7 @@ module dgf_issue
 
     mul_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_MUL;
     i2f_pick = rf2_q[LANE_MULDIV].valid && md_fu == FU_I2F;
-    fp1_short_pick = rf1_q[LANE_FP1].valid && fp1_rf1.f.fu != FU_FDIV && fp1_short(fp1_rf1);
+    fp1_short_pick = rf1_op[LANE_FP1].valid && fp1_rf1.f.fu != FU_FDIV && fp1_short(fp1_rf1);
     fp1_long_pick = rf2_q[LANE_FP1].valid && fp1_rf2.f.fu != FU_FDIV && !fp1_short(fp1_rf2);
   end
 
@@ -530,15 +543,15 @@ module dgf_issue
     uop_t fp1_rf2;
     uop_t md_rf2;
     uop_t ld_ex;
-    csr_op  = rf1_q[LANE_ALUBR].uop;
-    fp1_rf1 = rf1_q[LANE_FP1].uop;
+    csr_op  = rf1_op[LANE_ALUBR].uop;
+    fp1_rf1 = rf1_op[LANE_FP1].uop;
     fp1_rf2 = rf2_q[LANE_FP1].uop;
     md_rf2  = rf2_q[LANE_MULDIV].uop;
     ld_ex   = ex_uop_q[LANE_LD];
 
     for (int l = 0; l < 3; l++) begin
-      int_wake[WAKE_ALU0+l].valid = alu_wake[l] && int_dest(sel_uop[l]);
-      int_wake[WAKE_ALU0+l].pdst  = sel_uop[l].pdst;
+      int_wake[WAKE_ALU0+l].valid = sel_wake[l];
+      int_wake[WAKE_ALU0+l].pdst  = sel_pdst[l];
       int_wake[WAKE_ALU0+l].port  = PORT_W'(l);
     end
     int_wake[WAKE_CSR].valid = csr_wake && int_dest(csr_op);
@@ -631,9 +644,9 @@ module dgf_issue
       ready.cancel_fp[c] = 1'b0;
       ready.cancel_pdst[c] = int_cancel[c].pdst;
     end
-    ready.cancel_valid[4] = squash_rf1[LANE_MULDIV] && rf1_q[LANE_MULDIV].uop.pdst_valid;
-    ready.cancel_fp[4] = rf1_q[LANE_MULDIV].uop.pdst_fp;
-    ready.cancel_pdst[4] = rf1_q[LANE_MULDIV].uop.pdst;
+    ready.cancel_valid[4] = squash_rf1[LANE_MULDIV] && rf1_op[LANE_MULDIV].uop.pdst_valid;
+    ready.cancel_fp[4] = rf1_op[LANE_MULDIV].uop.pdst_fp;
+    ready.cancel_pdst[4] = rf1_op[LANE_MULDIV].uop.pdst;
   end
 
   // control registers

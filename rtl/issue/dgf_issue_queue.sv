@@ -23,6 +23,7 @@ module dgf_issue_queue
     input wake_t   [       FP_WAKES-1:0] fp_wake_last,
     input cancel_t [    INT_CANCELS-1:0] int_cancel,
     input cancel_t                       fp_cancel,
+    input cancel_t                       load_cancel,
 
     input  logic    [SELECTS-1:0] select_block,
     input  logic                  head_valid,
@@ -40,6 +41,16 @@ module dgf_issue_queue
     output uop_t [SELECTS-1:0]                                select_uop,
     output logic [SELECTS-1:0][         SRCS-1:0][       1:0] select_age,
     output logic [SELECTS-1:0][         SRCS-1:0][PORT_W-1:0] select_port,
+    output logic [SELECTS-1:0][         SRCS-1:0]             select_cancel,
+    output logic [SELECTS-1:0]                                select_kill,
+    output logic [SELECTS-1:0][         SRCS-1:0]             select_reads,
+    output logic [SELECTS-1:0]                                select_wake,
+    output preg_t [SELECTS-1:0]                               select_pdst,
+
+    // a load cancel on the sources of the micro-ops in RF1, from their still valid entries
+    input  logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] check_index,
+    output logic [SELECTS-1:0][         SRCS-1:0] check_load_cancel,
+    output uop_t [SELECTS-1:0]                    check_uop,
 
     // the rest of a micro-op is read again in RF2, from its still valid entry
     input  logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] payload_index,
@@ -69,6 +80,7 @@ module dgf_issue_queue
   uop_t        [DEPTH-1:0]           payload_q;
   brmask_t     [DEPTH-1:0]           brmask_q;
   logic        [DEPTH-1:0]           entry_write;
+  logic        [DEPTH-1:0]           entry_take;
   uop_t        [DEPTH-1:0]           entry_data;
 
   logic        [DEPTH-1:0]           valid_d;
@@ -79,15 +91,23 @@ module dgf_issue_queue
 
   logic        [DEPTH-1:0]           kill;
 
+  // cancels found on each resident source this cycle, by any cancel and by the load cancel alone
+  logic        [DEPTH-1:0][SRCS-1:0] src_cancel;
+  logic        [DEPTH-1:0][SRCS-1:0] src_load_cancel;
+  logic        [DEPTH-1:0][SRCS-1:0] src_reads;
+
   // write banks: even entries and odd entries
   localparam int Banks = 2;
-  logic                              swap_q;
-  logic        [Banks-1:0]           bank_valid;
-  uop_t        [Banks-1:0]           bank_uop;
-  logic        [Banks-1:0]           bank_kill;
-  logic        [Banks-1:0]           bank_younger;
-  entry_mask_t [Banks-1:0]           bank_onehot;
-  src_state_t  [Banks-1:0][SRCS-1:0] bank_src;
+  logic                                     swap_q;
+  uop_t        [QUEUE_WRITES-1:0]           port_uop;
+  logic        [QUEUE_WRITES-1:0]           port_kill;
+  src_state_t  [QUEUE_WRITES-1:0][SRCS-1:0] port_src;
+  logic        [       Banks-1:0]           bank_valid;
+  uop_t        [       Banks-1:0]           bank_uop;
+  logic        [       Banks-1:0]           bank_kill;
+  logic        [       Banks-1:0]           bank_younger;
+  entry_mask_t [       Banks-1:0]           bank_onehot;
+  src_state_t  [       Banks-1:0][SRCS-1:0] bank_src;
 
   // fields the pipe never reads are dropped so their flops go away
   localparam int PcHashLow = 2;
@@ -218,19 +238,23 @@ module dgf_issue_queue
     for (int i = 0; i < DEPTH; i++) begin
       kill[i] = valid_q[i] && (flush.valid || |(uop_q[i].brmask & kill_mask));
     end
-    for (int b = 0; b < Banks; b++) begin
-      bank_kill[b] = flush.valid || |(bank_uop[b].brmask & kill_mask);
+    for (int p = 0; p < QUEUE_WRITES; p++) begin
+      port_kill[p] = flush.valid || |(port_uop[p].brmask & kill_mask);
     end
   end
 
   // Port 0 writes bank 0 and port 1 bank 1, or the reverse when swap_q is set. The swap is
-  // chosen a cycle ahead, so a lone write goes to the bank with more free entries.
+  // chosen a cycle ahead, so a lone write goes to the bank with more free entries. Each port's
+  // kill and source state are found before the swap, which keeps it off the late write path.
   always_comb begin
+    for (int p = 0; p < QUEUE_WRITES; p++) port_uop[p] = fold(write_uop[p]);
     for (int b = 0; b < Banks; b++) begin
       logic found;
       bank_valid[b] = write_valid[b^int'(swap_q)];
-      bank_uop[b] = fold(write_uop[b^int'(swap_q)]);
-      bank_younger[b] = (b ^ int'(swap_q)) == 1 && write_valid[0];
+      bank_uop[b] = port_uop[b^int'(swap_q)];
+      bank_kill[b] = port_kill[b^int'(swap_q)];
+      bank_src[b] = port_src[b^int'(swap_q)];
+      bank_younger[b] = (b ^ int'(swap_q)) == 1;
       bank_onehot[b] = '0;
       found = 1'b0;
       for (int i = b; i < DEPTH; i += Banks) begin
@@ -279,29 +303,115 @@ module dgf_issue_queue
     return hit;
   endfunction
 
-  // source state of each bank's new entry
+  // Source state of a new entry. The register number and the ready bit from dispatch arrive
+  // late, so the match bits are formed first and everything after them is two or three gates:
+  // a cancel wins over the ready bit and over both wakeups.
+  function automatic logic [PORT_W-1:0] hit_port(logic [QUEUE_INT_WAKES-1:0] hit,
+                                                 wake_t [QUEUE_INT_WAKES-1:0] iw);
+    logic [PORT_W-1:0] port;
+    port = '0;
+    for (int w = 0; w < QUEUE_INT_WAKES; w++) begin
+      if (hit[w] && !(|(hit >> (w + 1)))) port = iw[w].port;
+    end
+    return port;
+  endfunction
+
+  function automatic logic [PORT_W-1:0] fp_hit_port(logic [FP_WAKES-1:0] hit,
+                                                    wake_t [FP_WAKES-1:0] fw);
+    logic [PORT_W-1:0] port;
+    port = '0;
+    for (int w = 0; w < FP_WAKES; w++) begin
+      if (hit[w] && !(|(hit >> (w + 1)))) port = fw[w].port;
+    end
+    return port;
+  endfunction
+
+  function automatic src_state_t new_src(preg_t preg, logic is_fp, logic ready_in,
+                                         wake_t [QUEUE_INT_WAKES-1:0] iw,
+                                         wake_t [FP_WAKES-1:0] fw,
+                                         wake_t [QUEUE_INT_WAKES-1:0] iw_last,
+                                         wake_t [FP_WAKES-1:0] fw_last,
+                                         cancel_t [INT_CANCELS-1:0] ic, cancel_t fc);
+    logic [QUEUE_INT_WAKES-1:0] int_now;
+    logic [QUEUE_INT_WAKES-1:0] int_last;
+    logic [FP_WAKES-1:0] fp_now;
+    logic [FP_WAKES-1:0] fp_last;
+    logic [PORT_W-1:0] int_last_port;
+    logic now_any;
+    logic last_any;
+    logic dropped;
+    src_state_t st;
+    for (int w = 0; w < QUEUE_INT_WAKES; w++) begin
+      int_now[w]  = !is_fp && iw[w].valid && iw[w].pdst == preg;
+      int_last[w] = !is_fp && iw_last[w].valid && iw_last[w].pdst == preg;
+    end
+    for (int w = 0; w < FP_WAKES; w++) begin
+      fp_now[w]  = is_fp && fw[w].valid && fw[w].pdst == preg;
+      fp_last[w] = is_fp && fw_last[w].valid && fw_last[w].pdst == preg;
+    end
+    int_last_port = hit_port(int_last, iw_last);
+    now_any = |int_now || |fp_now;
+    last_any = |int_last || |fp_last;
+
+    dropped = is_fp ? fc.valid && fc.pdst == preg : ic[0].valid && ic[0].pdst == preg;
+    for (int c = 1; c < INT_CANCELS; c++) begin
+      dropped |= ic[c].valid && |int_last && int_last_port == PORT_W'(c - 1);
+    end
+
+    st.ready = !dropped && (now_any || last_any || ready_in || (!is_fp && preg == '0));
+    if (now_any) begin
+      st.age  = AGE_EX;
+      st.port = is_fp ? fp_hit_port(fp_now, fw) : hit_port(int_now, iw);
+    end else if (last_any) begin
+      st.age  = AGE_RF2;
+      st.port = is_fp ? fp_hit_port(fp_last, fw_last) : int_last_port;
+    end else begin
+      st.age  = AGE_FILE;
+      st.port = '0;
+    end
+    return st;
+  endfunction
+
   always_comb begin
-    for (int b = 0; b < Banks; b++) begin
+    for (int p = 0; p < QUEUE_WRITES; p++) begin
       uop_t u;
-      u = trim(bank_uop[b]);
+      u = trim(port_uop[p]);
       for (int s = 0; s < SRCS; s++) begin
-        src_state_t st;
         logic ready_in;
         case (s)
-          0: ready_in = bank_uop[b].psrc1_ready;
-          1: ready_in = bank_uop[b].psrc2_ready;
-          default: ready_in = bank_uop[b].psrc3_ready;
+          0: ready_in = port_uop[p].psrc1_ready;
+          1: ready_in = port_uop[p].psrc2_ready;
+          default: ready_in = port_uop[p].psrc3_ready;
         endcase
-        st = '{ready: 1'b1, age: AGE_FILE, port: '0};
+        port_src[p][s] = '{ready: 1'b1, age: AGE_FILE, port: '0};
         if (src_needed(u, s)) begin
-          logic dropped;
-          st.ready = ready_in || (!src_fp(u, s) && src_preg(u, s) == '0);
-          st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_RF2, int_wake_last, fp_wake_last);
-          dropped = cancelled(st, AGE_RF2, src_preg(u, s), src_fp(u, s), int_cancel, fp_cancel);
-          st = wake_src(st, src_preg(u, s), src_fp(u, s), AGE_EX, int_wake, fp_wake);
-          if (dropped) st.ready = 1'b0;
+          port_src[p][s] = new_src(src_preg(u, s), src_fp(u, s), ready_in, int_wake, fp_wake,
+                                   int_wake_last, fp_wake_last, int_cancel, fp_cancel);
         end
-        bank_src[b][s] = st;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        preg_t preg;
+        logic is_fp;
+        preg = src_preg(uop_q[i], s);
+        is_fp = src_fp(uop_q[i], s);
+        src_reads[i][s] = src_needed(uop_q[i], s) && (is_fp || preg != '0);
+        src_cancel[i][s] = cancelled(src_q[i][s], AGE_EX, preg, is_fp, int_cancel, fp_cancel);
+      end
+    end
+  end
+
+  // the load cancel alone, which RF1 reads without waiting for the lane cancels
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int s = 0; s < SRCS; s++) begin
+        src_load_cancel[i][s] = src_fp(uop_q[i], s) ?
+            fp_cancel.valid && fp_cancel.pdst == src_preg(uop_q[i], s) :
+            load_cancel.valid && load_cancel.pdst == src_preg(uop_q[i], s);
       end
     end
   end
@@ -326,7 +436,7 @@ module dgf_issue_queue
         if (st.ready && st.age != AGE_FILE) st.age = st.age + 2'd1;
         if (src_needed(uop_q[i], s)) begin
           st = wake_src(st, preg, is_fp, AGE_EX, int_wake, fp_wake);
-          if (cancelled(src_q[i][s], AGE_EX, preg, is_fp, int_cancel, fp_cancel)) st.ready = 1'b0;
+          if (src_cancel[i][s]) st.ready = 1'b0;
         end
         src_d[i][s] = st;
       end
@@ -340,15 +450,17 @@ module dgf_issue_queue
       if (release_valid[l]) valid_d[release_index[l][IndexW-1:0]] = 1'b0;
     end
 
-    // new entries, which are younger than every entry that stays
+    // New entries, which are younger than every entry that stays. The state of each bank's next
+    // free entry is written whether or not a micro-op arrives, which keeps the late write valids
+    // off these registers. A free entry's state is never read.
     for (int i = 0; i < DEPTH; i++) begin
-      if (entry_write[i]) begin
+      if (entry_take[i]) begin
         for (int j = 0; j < DEPTH; j++) older_d[j][i] = 1'b0;
       end
     end
     for (int i = 0; i < DEPTH; i++) begin
-      if (entry_write[i]) begin
-        valid_d[i] = !bank_kill[i%Banks];
+      if (entry_write[i]) valid_d[i] = !bank_kill[i%Banks];
+      if (entry_take[i]) begin
         issued_d[i] = 1'b0;
         uop_d[i].brmask = clear_tag(bank_uop[i%Banks].brmask, branch.valid, branch.tag);
         older_d[i] = valid_q | (bank_younger[i%Banks] ? bank_onehot[(i+1)%Banks] : '0);
@@ -458,7 +570,7 @@ module dgf_issue_queue
 
     for (int i = 0; i < DEPTH; i++) begin
       passed_d[i] = passed_q[i];
-      if (entry_write[i]) begin
+      if (entry_take[i]) begin
         passed_d[i] = '0;
       end else if (branch_first && request[0][i] && !branch_op[i]) begin
         passed_d[i] = passed_q[i] + PassW'(1);
@@ -472,54 +584,100 @@ module dgf_issue_queue
     else passed_q <= passed_d;
   end
 
-  // oldest ready first within the rank
+  // Oldest ready first within the rank. The wakeup of a single-cycle micro-op is taken from
+  // the one-hot choice, which keeps the index and its fanout off the wakeup loop.
   always_comb begin
     for (int l = 0; l < SELECTS; l++) begin
+      entry_mask_t chosen;
       select_valid[l] = 1'b0;
       select_index[l] = '0;
+      select_wake[l] = 1'b0;
+      select_pdst[l] = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if (ranked[l][i] && !(|(ranked[l] & older_q[i]))) begin
+        chosen[i] = ranked[l][i] && !(|(ranked[l] & older_q[i]));
+        if (chosen[i]) begin
           select_valid[l] = 1'b1;
           select_index[l] = QUEUE_INDEX_W'(i);
         end
+        select_wake[l] |= chosen[i] && uop_q[i].pdst_valid && !uop_q[i].pdst_fp &&
+            uop_q[i].f.fu != FU_CSR;
+        select_pdst[l] |= chosen[i] ? uop_q[i].pdst : '0;
       end
+    end
+  end
+
+  // the chosen entry, and the entries of the micro-ops in RF1 and RF2
+  always_comb begin
+    for (int l = 0; l < SELECTS; l++) begin
       select_uop[l]  = widen(trim(uop_q[select_index[l][IndexW-1:0]]));
-      payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
+      select_kill[l] = kill[select_index[l][IndexW-1:0]];
       for (int s = 0; s < SRCS; s++) begin
         int held;
         held = (PIPE == PIPE_ST) ? 0 : s;
         select_age[l][s] = src_q[select_index[l][IndexW-1:0]][held].age;
         select_port[l][s] = src_q[select_index[l][IndexW-1:0]][held].port;
+        select_cancel[l][s] = src_cancel[select_index[l][IndexW-1:0]][held];
+        select_reads[l][s] = src_reads[select_index[l][IndexW-1:0]][held];
+        if (PIPE == PIPE_ST && s != l) select_reads[l][s] = 1'b0;
       end
     end
   end
 
-  // occupancy: the entries that stay, then the writes, whose valid bits come late. Two writes
-  // need a free entry in each bank, so free counts one entry alone when a bank is full.
+  always_comb begin
+    for (int l = 0; l < SELECTS; l++) begin
+      check_uop[l]   = widen(trim(uop_q[check_index[l][IndexW-1:0]]));
+      payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
+      for (int s = 0; s < SRCS; s++) begin
+        check_load_cancel[l][s] = src_load_cancel[check_index[l][IndexW-1:0]][(PIPE==PIPE_ST)?0:s];
+      end
+    end
+  end
+
+  // Occupancy. The free entries that stay are counted first, and the write valids, which come
+  // late, pick one of the results worked out for each pair of bank writes. Two writes need a
+  // free entry in each bank, so free counts one entry alone when a bank is full.
+  localparam int WriteCases = 1 << Banks;
   logic [CountW-1:0] count_d;
   logic [CountW-1:0] free_d;
-  logic [Banks-1:0][CountW-1:0] bank_free_d;
+  logic              swap_d;
   always_comb begin
-    entry_mask_t staying;
-    entry_mask_t taken;
+    entry_mask_t                       staying;
+    logic [Banks-1:0][CountW-1:0]      stay_free;
+    logic [CountW-1:0]                 stay_total;
+    logic [Banks-1:0]                  bank_open;
+    logic [Banks-1:0]                  bank_write;
+    logic [WriteCases-1:0][CountW-1:0] case_count;
+    logic [WriteCases-1:0][CountW-1:0] case_free;
+    logic [WriteCases-1:0]             case_swap;
+
     staying = valid_q & ~kill;
     for (int l = 0; l < SELECTS; l++) begin
       if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
     end
-    taken = staying;
-    for (int b = 0; b < Banks; b++) begin
-      if (bank_valid[b] && !bank_kill[b]) taken = taken | bank_onehot[b];
+    stay_free = '0;
+    for (int i = 0; i < DEPTH; i++) stay_free[i%Banks] += CountW'(!staying[i]);
+    stay_total = stay_free[0] + stay_free[1];
+    for (int b = 0; b < Banks; b++) bank_open[b] = |bank_onehot[b];
+
+    for (int c = 0; c < WriteCases; c++) begin
+      logic [Banks-1:0] writes;
+      logic [Banks-1:0] taken;
+      logic [Banks-1:0] full;
+      writes = Banks'(c);
+      taken  = writes & bank_open;
+      for (int b = 0; b < Banks; b++) begin
+        full[b] = stay_free[b] == '0 || (stay_free[b] == CountW'(1) && taken[b]);
+      end
+      case_count[c] = CountW'(DEPTH) - stay_total + CountW'(writes[0]) + CountW'(writes[1]);
+      case_free[c] = stay_total - CountW'(writes[0]) - CountW'(writes[1]);
+      if (|full) case_free[c] = CountW'(case_free[c] != '0);
+      case_swap[c] = stay_free[1] + CountW'(taken[0]) > stay_free[0] + CountW'(taken[1]);
     end
 
-    count_d = '0;
-    bank_free_d = '0;
-    for (int b = 0; b < Banks; b++) count_d += CountW'(bank_valid[b] && !bank_kill[b]);
-    for (int i = 0; i < DEPTH; i++) begin
-      count_d += CountW'(staying[i]);
-      bank_free_d[i%Banks] += CountW'(!taken[i]);
-    end
-    free_d = CountW'(DEPTH) - count_d;
-    if (bank_free_d[0] == '0 || bank_free_d[1] == '0) free_d = CountW'(free_d != '0);
+    for (int b = 0; b < Banks; b++) bank_write[b] = bank_valid[b] && !bank_kill[b];
+    count_d = case_count[bank_write];
+    free_d  = case_free[bank_write];
+    swap_d  = case_swap[bank_write];
   end
 
   always_ff @(posedge clk) begin
@@ -534,7 +692,7 @@ module dgf_issue_queue
       issued_q <= issued_d;
       used     <= count_d;
       free     <= free_d;
-      swap_q   <= bank_free_d[1] > bank_free_d[0];
+      swap_q   <= swap_d;
     end
   end
 
@@ -547,7 +705,8 @@ module dgf_issue_queue
   // the payload changes only when an entry is written, so each entry is clocked only then
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      entry_write[i] = bank_valid[i%Banks] && bank_onehot[i%Banks][i];
+      entry_take[i] = bank_onehot[i%Banks][i];
+      entry_write[i] = bank_valid[i%Banks] && entry_take[i];
       entry_data[i] = trim(bank_uop[i%Banks]);
       uop_q[i] = payload_q[i];
       uop_q[i].brmask = brmask_q[i];
