@@ -281,7 +281,9 @@ module dgf_issue
   uop_t     [       LANES-1:0]                       ex_uop_d;
   xlen_t    [       LANES-1:0][SRCS-1:0]             ex_src_d;
 
-  // RF1 reads the fields it uses from the entry, which keeps the select's fanout short in IS
+  // RF1 reads the fields it uses from the entry, which keeps the select's fanout short in IS.
+  // The unit is carried from IS, because the divider and write-slot checks of the next select
+  // depend on it.
   lane_op_t [LANES-1:0] rf1_op;
 
   always_comb begin
@@ -295,6 +297,7 @@ module dgf_issue
     for (int l = 0; l < LANES; l++) begin
       rf1_op[l]     = rf1_q[l];
       rf1_op[l].uop = narrow(check_uop[l]);
+      rf1_op[l].uop.f.fu = rf1_q[l].uop.f.fu;
     end
   end
 
@@ -306,6 +309,7 @@ module dgf_issue
       is_op[l].dead  = 1'b0;
       is_op[l].index = sel_index[l];
       is_op[l].uop   = '0;
+      is_op[l].uop.f.fu = sel_uop[l].f.fu;
       is_op[l].port  = sel_port[l];
       for (int s = 0; s < SRCS; s++) begin
         if (!sel_reads[l][s]) begin

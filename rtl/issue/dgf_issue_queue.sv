@@ -77,6 +77,7 @@ module dgf_issue_queue
   uop_t        [DEPTH-1:0]           uop_q;
   src_state_t  [DEPTH-1:0][SRCS-1:0] src_q;
   entry_mask_t [DEPTH-1:0]           older_q;
+  entry_mask_t [DEPTH-1:0]           older_upper_q;
   uop_t        [DEPTH-1:0]           payload_q;
   brmask_t     [DEPTH-1:0]           brmask_q;
   logic        [DEPTH-1:0]           entry_write;
@@ -698,8 +699,23 @@ module dgf_issue_queue
 
   always_ff @(posedge clk) begin
     src_q   <= src_d;
-    older_q <= older_d;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) older_upper_q[i][j] <= (j > i) ? older_d[i][j] : 1'b0;
+    end
     for (int i = 0; i < DEPTH; i++) brmask_q[i] <= uop_d[i].brmask;
+  end
+
+  // Only the age bits above the diagonal are stored. Of two live entries exactly one is the
+  // older, so each bit below the diagonal is the inverse of its mirror, and a free entry's
+  // bits are never read.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if (j > i) older_q[i][j] = older_upper_q[i][j];
+        else if (j < i) older_q[i][j] = !older_upper_q[j][i];
+        else older_q[i][j] = 1'b0;
+      end
+    end
   end
 
   // the payload changes only when an entry is written, so each entry is clocked only then
