@@ -17,16 +17,28 @@ module dgf_issue_ports
   logic [SHARED_LANES-1:0][SumW-1:0] count;
   logic [SHARED_LANES-1:0][SumW-1:0] older_ports;
 
-  // ports taken by older micro-ops; a denied older one still counts, which
-  // keeps every lane's sum independent of the others' grants
+  // Ports taken by older micro-ops. A denied older one still counts, which keeps every lane's
+  // sum independent of the others' grants. Two valid micro-ops are never the same, so each pair
+  // is compared once and the other order is its inverse.
+  logic [SHARED_LANES-1:0][SHARED_LANES-1:0] ahead;
+
   always_comb begin
     for (int l = 0; l < SHARED_LANES; l++) begin
       count[l] = valid[l] ? SumW'(need[l][0]) + SumW'(need[l][1]) : '0;
     end
     for (int l = 0; l < SHARED_LANES; l++) begin
+      for (int m = 0; m < SHARED_LANES; m++) begin
+        if (m < l) ahead[m][l] = rob_older(rob[m], rob[l]);
+        else ahead[m][l] = 1'b0;
+      end
+    end
+    for (int l = 0; l < SHARED_LANES; l++) begin
+      for (int m = l + 1; m < SHARED_LANES; m++) ahead[m][l] = !ahead[l][m];
+    end
+    for (int l = 0; l < SHARED_LANES; l++) begin
       older_ports[l] = '0;
       for (int m = 0; m < SHARED_LANES; m++) begin
-        if (m != l && valid[m] && rob_older(rob[m], rob[l])) older_ports[l] += count[m];
+        if (valid[m] && ahead[m][l]) older_ports[l] += count[m];
       end
       granted[l] = older_ports[l] + count[l] <= SumW'(SHARED_PORTS);
       port[l][0] = PORT_W'(older_ports[l]);
