@@ -124,6 +124,13 @@ Two writes need a free entry in each bank, so a queue whose free entries
 all lie in one bank reports one free entry to dispatch and takes one
 micro-op a cycle.
 
+The write valids arrive late in the cycle. The lowest free entry of each bank
+therefore takes the source state, branch mask and age order of its port's
+micro-op in every cycle, whether or not the port writes, and only the entry's
+valid bit and its payload wait for the write valid. The state of a free entry
+is never read. The occupancy of the next cycle is worked out for each of the
+four pairs of bank writes, and the write valids pick one of the four.
+
 A STA reads only its base and a STD only its data, so the ST queue keeps
 that one source in the place of the first source and compares only it with
 the wakeups and cancels. The STD's source is moved back to the second place
@@ -189,8 +196,8 @@ branch clears its tag from every mask.
 A micro-op written in the cycle of a mispredict is checked against its own
 branch mask on the write port. It is not written when the mispredicted tag is
 set in that mask, and the occupancy reported to dispatch in the next cycle
-does not count it. The free slot it would use still holds the mask of its last
-occupant, which is never used for this check.
+does not count it. The mask held in the free slot it would use is never used
+for this check.
 
 In the core this case does not arise. Every micro-op in dispatch is younger
 than a branch that has reached WB, so it carries that branch's tag, and
