@@ -282,8 +282,8 @@ module dgf_issue
   xlen_t    [       LANES-1:0][SRCS-1:0]             ex_src_d;
 
   // RF1 reads the fields it uses from the entry, which keeps the select's fanout short in IS.
-  // The unit is carried from IS, because the divider and write-slot checks of the next select
-  // depend on it.
+  // The unit and the ROB id are carried from IS, because the divider and write-slot checks of
+  // the next select and the port allocation, whose denials cancel in the queues, depend on them.
   lane_op_t [LANES-1:0] rf1_op;
 
   always_comb begin
@@ -298,6 +298,7 @@ module dgf_issue
       rf1_op[l]     = rf1_q[l];
       rf1_op[l].uop = narrow(check_uop[l]);
       rf1_op[l].uop.f.fu = rf1_q[l].uop.f.fu;
+      rf1_op[l].uop.rob = rf1_q[l].uop.rob;
     end
   end
 
@@ -310,6 +311,7 @@ module dgf_issue
       is_op[l].index = sel_index[l];
       is_op[l].uop   = '0;
       is_op[l].uop.f.fu = sel_uop[l].f.fu;
+      is_op[l].uop.rob = sel_uop[l].rob;
       is_op[l].port  = sel_port[l];
       for (int s = 0; s < SRCS; s++) begin
         if (!sel_reads[l][s]) begin
