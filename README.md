@@ -94,8 +94,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 75.9% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 771 started from the page-walk cache, before this tree's changes | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.42 bytes a cycle with reads alone, 15.13 with write-backs mixed in (8.33 read, 6.80 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.67 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 3.01 read and 0.88 write bytes a cycle on AXI; with the L2 fill buffer, before the other changes of this tree were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 510,272 (154 macros) with the issue changes of this tree except the last (the ROB id carried from IS), against 509,842 in a run just before them and 509,566 in an earlier run | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -532.2 ps with ideal wires (decode's fetch-buffer flags) in the same run, against -265.3 in the run just before the issue changes, with decode unchanged between them | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
@@ -128,7 +128,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_decode | 22,153 | 0 | 22,000 | 67.3 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
-| dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
+| dgf_issue (queues and register files) | 156,110 | 0 | 140,000 | 156.8 |
 | dgf_intex | 36,892 | 0 | 40,000 | -83.2 |
 | dgf_fpu | 28,526 | 0 | 45,000 | -137.8 |
 | dgf_lsu | 106,454 | 4 | 45,000 | 0.3 |
@@ -137,20 +137,20 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_l2 | 18,847 | 70 | 15,000 | 19.1 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
-The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires):
+The ten worst failing path groups of the whole core, by the register at the end point (`make synth`, whole core, ideal wires), in the run with the issue changes of this tree except the last:
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_intex.u_div.sum_q` | -309.4 | 71 |
-| `u_fpu.u_fp1.u_div.sum_q` | -307.2 | 62 |
-| `u_intex.u_div.quotient_minus_q` | -281.4 | 62 |
-| `u_fpu.u_fp1.u_div.root_minus_q` | -223.1 | 57 |
-| `u_l2.g_bank.data_ram.g_macro.g_row.g_column.tile.g_fakeram7_2048x39.macro` | -222.2 | 768 |
-| `u_fpu.u_fp1.u_div.carry_q` | -217.6 | 58 |
-| `u_decode.u_align.buffer_flags` | -206.8 | 148 |
-| `u_fpu.u_fp1.rnd_q` | -193.0 | 63 |
-| `u_issue.g_queue.u_queue.free` | -183.4 | 4 |
-| `u_issue.g_queue.u_queue.src_q` | -154.1 | 203 |
+| `u_decode.u_align.buffer_flags` | -532.2 | 150 |
+| `u_decode.u_align.buffer_present` | -402.0 | 3 |
+| `u_decode.u_align.head` | -398.0 | 2 |
+| `u_decode.d2_slots` | -369.2 | 53 |
+| `u_decode.d2_release_has_branch` | -339.3 | 1 |
+| `u_decode.d2_release_ftq` | -338.0 | 4 |
+| `u_decode.d2_release_valid` | -318.8 | 1 |
+| `u_fpu.u_fma.s4_sum_q` | -316.9 | 165 |
+| `u_decode.d2_valid` | -302.9 | 1 |
+| `u_intex.u_mul.product1_q` | -288.2 | 252 |
 
 ## Known issues
 
@@ -162,8 +162,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Matmul loses about 37% of its dispatch slots while decode waits for a free entry of the 32-entry branch record queue, which frees entries only at commit (`make measure`, slot events).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is over the cell limit: 509,566 cells against 500,000 (`make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 309.4 ps. The worst groups (timing table above) are the integer and FP dividers' iterations, the L2 bank macros' inputs, fp1's rounding, decode's fetch-buffer flags and the issue queues. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is over the cell limit: 510,272 cells against 500,000 in the last run (509,566 in an earlier one, `make synth`, whole core), after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change takes about 1,000 back; dgf_issue's queues gave back about 2,200, and a later change to the queues and read-port logic another 1,907 in dgf_issue alone (158,017 to 156,110 cells, `make synth SYNTH_UNITS=dgf_issue`), short of the 6,000 it aimed at. Much of that saving is inverters at the unit's outputs, and the whole core did not shrink with it (510,272 against 509,842, before the last issue change). Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (flop-based queues: the store queue about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300; the load queue about 32,000, of which the replay read port about 9,900), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 532.2 ps in the last run and by 265.3 ps in the run before it, with decode, whose groups lead the table above, unchanged between the two. Earlier runs also had the integer and FP dividers' iterations, the L2 bank macros' inputs and fp1's rounding among the worst groups. In the issue queues, the paths from rename through dispatch into the source state no longer fail (`src_q` was -154.1 ps over 203 end points). Still failing in dgf_issue are `free` (-265.7 ps, 4 end points) and `swap_q` (-218.4), from the load queue's head through dispatch's fit check to the write valids, which in the queue now only pick among precomputed results, so the rest of that path lies in dispatch and dgf_lsu; `replay_q` (-92.5), behind the LSU's replay announce; and `src_q` from RF1 (-141.7, 510 end points), where the port allocation then read the ROB id from the entry. The last change carries the ROB id from IS again and has not been run in the whole core. Decode's flags loop runs from the oldest packet's live-halfword flags through the pick of four back into the flags, the present bits and the head (-280.5 ps in one whole-core run, -206.8 in the last); two reworks of the aligner made it worse in the whole core (-566.7 and -377.5 ps) and were not kept, and the likely fix is to find instruction starts when a packet enters the buffer. Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.42 bytes a cycle on the AXI read channel with reads alone and 15.13 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). By reasoning, not yet by measurement, the cause is too few lines in flight from the testbench's requesters and the five cycles that a fill waits for an answer job when it cannot be answered as its last beat arrives. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 3.01 read and 0.88 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
