@@ -133,7 +133,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_decode | 22,112 | 0 | 22,000 | 26.8 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
-| dgf_issue (queues and register files) | 158,017 | 0 | 140,000 | 15.2 |
+| dgf_issue (queues and register files) | 156,110 | 0 | 140,000 | 156.8 |
 | dgf_intex | 36,097 | 0 | 40,000 | 44.8 |
 | dgf_fpu | 28,387 | 0 | 45,000 | -35.3 |
 | dgf_lsu | 95,783 | 6 | 45,000 | -0.7 |
@@ -174,8 +174,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 499,392 cells against the limit of 500,000 (`make synth`, whole core), 608 under it, after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and its replay payload in two register-file macros 10,671 (dgf_lsu alone); dgf_issue's queues gave back about 2,200. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, from 106,454; by the breakdown before the payload macros the store queue was about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300, and its data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 322.8 ps. The worst groups (timing table above) are fma's fourth stage, the FP and integer dividers' iterations, fp1's rounding, the issue queues and the BTB macros' inputs. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. Decode's fetch-buffer flags no longer fail in the whole core (-206.8 and -280.5 ps in earlier runs, 148 end points), since instruction starts are marked as each packet enters the buffer and the pick of four and the buffer update read those marks; two earlier reworks of the aligner had made that loop worse (-566.7 and -377.5 ps) and were not kept. The decode paths that still fail in the whole core run from the D2 register through decode and the redirect priority into the redirect link (-103.6 ps, 46 end points, against -287.5 ps in a run with the start marks before fusion tested its immediates without their sum), the redirect pc and the output register, and from the fetch buffer's flags through the pick into the upper halfword of the fourth slot's D2 register (-72.5 ps, 23 end points). Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. The D-cache's miss registers, which failed by up to 183.8 ps in the whole core on paths from the load pipe's DC1 register, now take a free register's line, way, prefetch bit and write-back hold from every lookup, so the late allocate only changes the state, and dgf_dcache alone meets the clock with 47.4 ps to spare. dgf_lsu misses by 0.7 ps at the replay announce output (wakeup.replay_pdst_valid), whose path runs from the load queue's head pointer through the oldest-open and replay picks, and its layout estimate meets the clock with 69 ps to spare; it met the clock by 0.3 ps before the replay payload moved to macros, and reworks of the replay pick (a registered head mask, the two picks side by side, a wake bit formed in each entry) ended between -198 and -55 ps and were not kept. In one whole-core run dgf_lsu had 8 failing end points, the worst -42.8 ps at the store queue's head rob register (`u_lsu.u_sq.head_rob`), which follows the head pointer's advance. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is 499,392 cells against the limit of 500,000 (`make synth`, whole core), 608 under it, after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and its replay payload in two register-file macros 10,671 (dgf_lsu alone); dgf_issue's queues gave back about 2,200, and a later change to the queues and read-port logic another 1,907 in dgf_issue alone (158,017 to 156,110 cells, `make synth SYNTH_UNITS=dgf_issue`), short of the 6,000 it aimed at, much of it inverters at the unit's outputs. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, from 106,454; by the breakdown before the payload macros the store queue was about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300, and its data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 322.8 ps. The worst groups (timing table above) are fma's fourth stage, the FP and integer dividers' iterations, fp1's rounding, the issue queues and the BTB macros' inputs. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. Decode's fetch-buffer flags no longer fail in the whole core (-206.8 and -280.5 ps in earlier runs, 148 end points), since instruction starts are marked as each packet enters the buffer and the pick of four and the buffer update read those marks; two earlier reworks of the aligner had made that loop worse (-566.7 and -377.5 ps) and were not kept. The decode paths that still fail in the whole core run from the D2 register through decode and the redirect priority into the redirect link (-103.6 ps, 46 end points, against -287.5 ps in a run with the start marks before fusion tested its immediates without their sum), the redirect pc and the output register, and from the fetch buffer's flags through the pick into the upper halfword of the fourth slot's D2 register (-72.5 ps, 23 end points). Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. The D-cache's miss registers, which failed by up to 183.8 ps in the whole core on paths from the load pipe's DC1 register, now take a free register's line, way, prefetch bit and write-back hold from every lookup, so the late allocate only changes the state, and dgf_dcache alone meets the clock with 47.4 ps to spare. dgf_lsu misses by 0.7 ps at the replay announce output (wakeup.replay_pdst_valid), whose path runs from the load queue's head pointer through the oldest-open and replay picks, and its layout estimate meets the clock with 69 ps to spare; it met the clock by 0.3 ps before the replay payload moved to macros, and reworks of the replay pick (a registered head mask, the two picks side by side, a wake bit formed in each entry) ended between -198 and -55 ps and were not kept. In one whole-core run dgf_lsu had 8 failing end points, the worst -42.8 ps at the store queue's head rob register (`u_lsu.u_sq.head_rob`), which follows the head pointer's advance. In the issue queues, the paths from rename through dispatch into the source state no longer fail (`src_q` was -154.1 ps over 203 end points). Still failing in dgf_issue in the last runs with the issue changes were `free` (-265.7 ps, 4 end points) and `swap_q` (-218.4), from the load queue's head through dispatch's fit check to the write valids, which in the queue now only pick among precomputed results, so the rest of that path lies in dispatch and dgf_lsu, and `replay_q` (-92.5), behind the LSU's replay announce. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
