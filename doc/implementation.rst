@@ -171,7 +171,6 @@ hold and repair buffers.
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_decode                   21,843    38,360       0     60.3     0      56.9      8.8     959.1     17.9       296    pass
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
 dgf_intex                    36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
 dgf_issue_queue_st           10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
@@ -192,10 +191,13 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_l2, dgf_rename and dgf_dcache were laid out last, one after the
-other with four threads each, on the RTL in which all three are split into
-modules and dgf_l2 drives its data banks from registers. The machine's load
-was about 70 on its eight cores during these runs. The other rows come from
+tree. dgf_decode was laid out last, with four threads, on the RTL in which
+the fetch buffer marks instruction starts as each packet enters and fusion
+tests whether the immediates fit. The machine's load fell from about 17 to
+8 on its eight cores during that run. Before it, dgf_l2, dgf_rename and
+dgf_dcache were laid out one after the other with four threads each, on the
+RTL in which all three are split into modules and dgf_l2 drives its data
+banks from registers, with a load of about 70. The other rows come from
 earlier runs of this tree. Of those, dgf_intex, dgf_lsu_storeset, the issue
 queues and dgf_issue_slots had one or two threads on a machine loaded far
 beyond its cores, and the others had three threads, with up to five layout
@@ -204,6 +206,7 @@ and proof runs sharing three cores. The runtimes therefore say little.
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
 dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
@@ -232,10 +235,16 @@ layout, and 35,944 with the ports on the virtual clock. Its worst setup path at 
 366.8 ps before the split) runs from the ``macro.op`` input to the
 ``macro.ready`` output.
 
-The routed netlists of dgf_l2, dgf_rename and dgf_dcache from their last
-runs are proved equal to their RTL by ``make equiv EQ_ROUTED=1`` (25 s, 50 s
-and 15 s with four threads), and so are those of dgf_rob, dgf_mmu,
-dgf_icache, dgf_fpu and dgf_dispatch from their runs.
+dgf_decode gains 8,304 cells in layout, of which 5,560 are hold buffers,
+against 16,517 on the RTL before the start marks with the ports on the
+virtual clock. Its worst setup path at WC (253.3 ps, against 56.9 ps in
+that run) runs from the D2 register of the slots (``d2_slots``) to the
+output register ``out_offset``.
+
+The routed netlists of dgf_decode, dgf_l2, dgf_rename and dgf_dcache from
+their last runs are proved equal to their RTL by ``make equiv EQ_ROUTED=1``
+(41 s, 25 s, 50 s and 15 s with four threads), and so are those of dgf_rob,
+dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch from their runs.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104

@@ -671,7 +671,9 @@ dgf_dcache were then laid out again on their split RTL, and their routed
 netlists were proved with four threads (25 s, 50 s and 15 s, the times in
 the table). dgf_decode's
 synthesized netlist was proved again after the fetch buffer's start marks
-and the fusion fit test (119 s, the time in the table). Both checks were also run once on a netlist with a planted
+and the fusion fit test (119 s, the time in the table). dgf_decode was
+then laid out on that RTL, and its routed netlist was proved with four
+threads (41 s, the time in the table). Both checks were also run once on a netlist with a planted
 fault, and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -750,7 +752,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_decode
      - routed
-     - 169
+     - 41
      - equivalent
    * - dgf_rename
      - routed
