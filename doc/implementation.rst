@@ -172,7 +172,6 @@ hold and repair buffers.
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
-dgf_intex                    36,312    46,629       0     48.5     0     389.1      8.4    1072.8     14.9       262    pass
 dgf_issue_queue_st           10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
 dgf_issue_ports                 769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
@@ -191,14 +190,16 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_decode was laid out last, with four threads, on the RTL in which
-the fetch buffer marks instruction starts as each packet enters and fusion
-tests whether the immediates fit. The machine's load fell from about 17 to
-8 on its eight cores during that run. Before it, dgf_l2, dgf_rename and
-dgf_dcache were laid out one after the other with four threads each, on the
-RTL in which all three are split into modules and dgf_l2 drives its data
-banks from registers, with a load of about 70. The other rows come from
-earlier runs of this tree. Of those, dgf_intex, dgf_lsu_storeset, the issue
+tree. dgf_decode and dgf_intex were laid out last, one after the other with
+four threads each. dgf_decode's RTL has the fetch buffer's instruction start
+marks, set as each packet enters, and the fusion fit test of the
+immediates, and dgf_intex's RTL has the ALU timing changes. The machine's
+load on its eight cores was between 4 and 43 during these runs. Before
+them, dgf_l2, dgf_rename and dgf_dcache were laid out one after the other
+with four threads each, on the RTL in which all three are split into
+modules and dgf_l2 drives its data banks from registers, with a load of
+about 70. The other rows come from earlier runs of this tree. Of those,
+dgf_lsu_storeset, the issue
 queues and dgf_issue_slots had one or two threads on a machine loaded far
 beyond its cores, and the others had three threads, with up to five layout
 and proof runs sharing three cores. The runtimes therefore say little.
@@ -208,7 +209,7 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    36,892    43,273       0     45.2     0     324.9      8.1    1159.0     50.0       606    pass
+dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
 dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
 dgf_issue_queue_alu1          6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
 dgf_issue_queue_alubr         8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
@@ -241,10 +242,18 @@ virtual clock. Its worst setup path at WC (253.3 ps, against 56.9 ps in
 that run) runs from the D2 register of the slots (``d2_slots``) to the
 output register ``out_offset``.
 
-The routed netlists of dgf_decode, dgf_l2, dgf_rename and dgf_dcache from
-their last runs are proved equal to their RTL by ``make equiv EQ_ROUTED=1``
-(41 s, 25 s, 50 s and 15 s with four threads), and so are those of dgf_rob,
-dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch from their runs.
+dgf_intex gains 7,005 cells in layout, of which 3,317 are hold buffers. Its
+worst setup path at WC (381.2 ps) runs from the ``wb_fp1_int.valid`` input
+to the write-back register ``wb_data_q``. The synthesis of the same run,
+with ideal clocks and wires estimated by fan-out before any repair, put its
+worst slack at -143.0 ps, on the ALU0 write-back from
+``exec_alu0.uop`` into ``wb_data_q``.
+
+The routed netlists of dgf_decode, dgf_intex, dgf_l2, dgf_rename and
+dgf_dcache from their last runs are proved equal to their RTL by ``make
+equiv EQ_ROUTED=1`` (41 s, 42 s, 25 s, 50 s and 15 s with four threads),
+and so are those of dgf_rob, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch
+from their runs.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104

@@ -673,7 +673,9 @@ the table). dgf_decode's
 synthesized netlist was proved again after the fetch buffer's start marks
 and the fusion fit test (119 s, the time in the table). dgf_decode was
 then laid out on that RTL, and its routed netlist was proved with four
-threads (41 s, the time in the table). Both checks were also run once on a netlist with a planted
+threads (41 s, the time in the table). dgf_intex was laid out again after
+the ALU timing changes, and its routed netlist was proved the same way
+(42 s, the time in the table). Both checks were also run once on a netlist with a planted
 fault, and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -764,7 +766,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_intex
      - routed
-     - 148
+     - 42
      - equivalent
    * - dgf_issue_slots
      - routed

@@ -99,8 +99,8 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules, pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch, and dgf_intex and dgf_fpu on their RTL before this tree's last ALU and FP timing changes, which were not laid out; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's issue-queue changes, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. The ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_decode after the start marks and the fusion fit test, the next three after their splits), of dgf_intex and dgf_fpu before this tree's last ALU and FP timing changes, and of seven issue queues and dgf_issue_slots on the RTL before this tree's queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules, pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch, and dgf_fpu on its RTL before this tree's FP rounding and FP add timing changes, which were not laid out; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's issue-queue changes, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. The ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, the next three after their splits), of dgf_fpu before this tree's FP rounding and FP add timing changes, and of seven issue queues and dgf_issue_slots on the RTL before this tree's queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles) with the core as it stood after the integer and FP timing changes and before the other changes of this tree, and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
