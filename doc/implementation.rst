@@ -190,19 +190,20 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_decode and dgf_intex were laid out last, one after the other with
-four threads each. dgf_decode's RTL has the fetch buffer's instruction start
-marks, set as each packet enters, and the fusion fit test of the
-immediates, and dgf_intex's RTL has the ALU timing changes. The machine's
-load on its eight cores was between 4 and 43 during these runs. Before
-them, dgf_l2, dgf_rename and dgf_dcache were laid out one after the other
-with four threads each, on the RTL in which all three are split into
-modules and dgf_l2 drives its data banks from registers, with a load of
-about 70. The other rows come from earlier runs of this tree. Of those,
-dgf_lsu_storeset, the issue
-queues and dgf_issue_slots had one or two threads on a machine loaded far
-beyond its cores, and the others had three threads, with up to five layout
-and proof runs sharing three cores. The runtimes therefore say little.
+tree. dgf_decode, dgf_intex and dgf_fpu were laid out last, one after the
+other with four threads each. dgf_decode's RTL has the fetch buffer's
+instruction start marks, set as each packet enters, and the fusion fit test
+of the immediates. dgf_intex's RTL has the ALU timing changes, and dgf_fpu's
+the FP rounding and FP add timing changes. The machine's load on its eight
+cores was between 4 and 50 during these runs. Before them, dgf_l2,
+dgf_rename and dgf_dcache were laid out one after the other with four
+threads each, on the RTL in which all three are split into modules and
+dgf_l2 drives its data banks from registers, with a load of about 70. The
+other rows come from earlier runs of this tree. Of those, dgf_lsu_storeset,
+the issue queues and dgf_issue_slots had one or two threads on a machine
+loaded far beyond its cores, and the others had three threads, with up to
+five layout and proof runs sharing three cores. The runtimes therefore say
+little.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
@@ -210,6 +211,7 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
+dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
 dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
 dgf_issue_queue_alu1          6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
 dgf_issue_queue_alubr         8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
@@ -225,7 +227,6 @@ dgf_rob                      33,651    49,942      12     48.0     0     314.2  
 dgf_dcache                   21,567    33,777      19     43.4     0     514.9      9.3    1295.1     45.1       265    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
-dgf_fpu                      28,526    32,985       0     44.6     0     222.2      9.4    1122.6     51.4       565    pass
 dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
@@ -249,10 +250,16 @@ with ideal clocks and wires estimated by fan-out before any repair, put its
 worst slack at -143.0 ps, on the ALU0 write-back from
 ``exec_alu0.uop`` into ``wb_data_q``.
 
-The routed netlists of dgf_decode, dgf_intex, dgf_l2, dgf_rename and
-dgf_dcache from their last runs are proved equal to their RTL by ``make
-equiv EQ_ROUTED=1`` (41 s, 42 s, 25 s, 50 s and 15 s with four threads),
-and so are those of dgf_rob, dgf_mmu, dgf_icache, dgf_fpu and dgf_dispatch
+dgf_fpu gains 4,267 cells in layout, of which 2,228 are hold buffers. Its
+worst setup path at WC (208.8 ps) runs inside the FP divider, from
+``u_fp1.u_div.a_q`` to ``u_fp1.u_div.exp_q``. Its synthesis put the worst
+slack at -110.1 ps, from fp1's add stage (``u_fp1.add_q``) into the
+rounding register ``u_fp1.rnd_q``.
+
+The routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename
+and dgf_dcache from their last runs are proved equal to their RTL by ``make
+equiv EQ_ROUTED=1`` (41 s, 42 s, 41 s, 25 s, 50 s and 15 s with four
+threads), and so are those of dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch
 from their runs.
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its

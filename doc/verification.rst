@@ -673,9 +673,10 @@ the table). dgf_decode's
 synthesized netlist was proved again after the fetch buffer's start marks
 and the fusion fit test (119 s, the time in the table). dgf_decode was
 then laid out on that RTL, and its routed netlist was proved with four
-threads (41 s, the time in the table). dgf_intex was laid out again after
-the ALU timing changes, and its routed netlist was proved the same way
-(42 s, the time in the table). Both checks were also run once on a netlist with a planted
+threads (41 s, the time in the table). dgf_intex with the ALU timing
+changes and dgf_fpu with the FP rounding and FP add timing changes were
+laid out again in the same way, and their routed netlists were proved (42 s
+and 41 s, the times in the table). Both checks were also run once on a netlist with a planted
 fault, and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -802,7 +803,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_fpu
      - routed
-     - 82
+     - 41
      - equivalent
    * - dgf_dcache
      - routed
