@@ -273,8 +273,6 @@ module dgf_issue
   logic     [       LANES-1:0]                       ex_valid_q;
   uop_t     [       LANES-1:0]                       ex_uop_q;
   xlen_t    [       LANES-1:0][SRCS-1:0]             ex_src_q;
-  uop_t     [       LANES-1:0]                       ex_uop_n_q;
-  xlen_t    [       LANES-1:0][SRCS-1:0]             ex_src_n_q;
   logic     [       LANES-1:0][SRCS-1:0]             ex_bypass_q;
   logic     [       LANES-1:0][SRCS-1:0][PORT_W-1:0] ex_port_q;
   logic     [       LANES-1:0]                       ex_valid_d;
@@ -694,17 +692,12 @@ module dgf_issue
     end
   end
 
-  // The EX micro-op and operands are held inverted, because the library's flop has an
-  // inverted output alone and these registers drive the pipes directly.
-  assign ex_uop_q = ~ex_uop_n_q;
-  assign ex_src_q = ~ex_src_n_q;
-
   // data registers
   always_ff @(posedge clk) begin
     rf2_read_port_q <= read_port;
     port_addr_q     <= port_addr;
-    ex_uop_n_q      <= ~ex_uop_d;
-    ex_src_n_q      <= ~ex_src_d;
+    ex_uop_q        <= ex_uop_d;
+    ex_src_q        <= ex_src_d;
     for (int l = 0; l < LANES; l++) begin
       for (int s = 0; s < SRCS; s++) begin
         ex_bypass_q[l][s] <= rf2_q[l].kind[s] == SRC_EX;
