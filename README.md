@@ -94,14 +94,14 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 509,566 (154 macros), before the load queue's last change, which takes about 1,000 cells out of dgf_lsu alone | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -309.4 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 499,728 (156 macros), 272 under the limit; 502,108 in the run before, on RTL that differed only in the polarity of dgf_issue's EX registers | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -305.8 ps with ideal wires (-303.3 ps in the run before) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules, pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's issue-queue changes, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. The ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of seven issue queues and dgf_issue_slots on the RTL before this tree's queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
-| Gate-level test of the synthesized core from unknown values | passes on ecall (3,554 cycles) with the core as it stood after the integer and FP timing changes and before the other changes of this tree, and earlier on div_wb_collision (27,577 cycles): every valid and ready output known from the first cycle after reset and equal to the RTL core's | one program | `make gls` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch; dgf_fetch fails with 521 router DRC violations at its macros' pins. With the same port timing on the RTL before this tree's issue-queue changes, seven issue queues and dgf_issue_slots pass, and dgf_lsu_storeset fails with 510 router DRC violations. The ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of seven issue queues and dgf_issue_slots on the RTL before this tree's queue changes; dgf_fetch has no routed netlist, and the routed parts of dgf_lsu and the other parts of dgf_issue were not run | every routed netlist | `make equiv` |
+| Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
 
@@ -133,29 +133,31 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_decode | 22,112 | 0 | 22,000 | 26.8 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
-| dgf_issue (queues and register files) | 156,110 | 0 | 140,000 | 156.8 |
-| dgf_intex | 36,097 | 0 | 40,000 | 44.8 |
-| dgf_fpu | 28,387 | 0 | 45,000 | -35.3 |
+| dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
+| dgf_intex | 37,048 | 0 | 40,000 | -143.0 |
+| dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
 | dgf_lsu | 95,783 | 6 | 45,000 | -0.7 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
 | dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
 
-The ten worst failing path groups of the whole core in its last run, by the register at the end point (`make synth`, whole core, ideal wires):
+The ten worst failing path groups of the whole core in its last run, on the RTL that ships, by the register at the end point (`make synth`, whole core, ideal wires):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_fpu.u_fma.s4_sum_q` | -322.8 | 165 |
-| `u_fpu.u_fp1.u_div.sum_q` | -229.8 | 57 |
-| `u_l2.g_bank.data_ram.g_macro.g_row.g_column.tile.g_fakeram7_2048x39.macro` | -212.9 | 768 |
-| `u_fpu.u_fp1.rnd_q` | -212.5 | 33 |
-| `u_intex.u_div.sum_q` | -200.4 | 66 |
-| `u_issue.g_queue.u_queue.free` | -172.5 | 5 |
-| `u_intex.u_div.carry_q` | -153.1 | 65 |
-| `u_fpu.u_fma.s4_sign_q` | -145.7 | 1 |
-| `u_fpu.u_fp1.u_div.carry_q` | -143.7 | 54 |
-| `u_fetch.u_arrays.u_btb.g_macro.g_row.g_column.tile.g_fakeregfile_128x64.macro` | -128.7 | 83 |
+| `u_dcache.miss.state` | -305.8 | 30 |
+| `u_dcache.prefetch.useful_count` | -286.6 | 5 |
+| `u_intex.u_div.sum_q` | -260.9 | 68 |
+| `u_dcache.head.ptw_wait_mshr` | -246.9 | 8 |
+| `u_dcache.drain.failed` | -225.1 | 1 |
+| `u_dcache.head.head_wait_mshr` | -209.1 | 4 |
+| `u_dcache.prefetch.train_stride_q` | -206.1 | 1 |
+| `u_dcache.prefetch.train_valid_q` | -206.1 | 1 |
+| `u_dcache.head.ptw_waiting` | -204.0 | 2 |
+| `u_issue.g_queue.u_queue.free` | -202.9 | 3 |
+
+In the run before, on RTL that differed only in the polarity of dgf_issue's EX registers, no D-cache group was among the ten worst, which were the FP divider (-303.3 ps), the integer multiplier's first product register (-284.9), the issue read stage, decode's output and redirect link, fp1's add stage, rename's ready scoreboard and the issue queues' source state.
 
 ## Known issues
 
@@ -174,8 +176,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 499,392 cells against the limit of 500,000 (`make synth`, whole core), 608 under it, after this tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together). The load queue's last change took about 1,000 back and its replay payload in two register-file macros 10,671 (dgf_lsu alone); dgf_issue's queues gave back about 2,200, and a later change to the queues and read-port logic another 1,907 in dgf_issue alone (158,017 to 156,110 cells, `make synth SYNTH_UNITS=dgf_issue`), short of the 6,000 it aimed at, much of it inverters at the unit's outputs. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, from 106,454; by the breakdown before the payload macros the store queue was about 44,000 cells, of which its commit trace, read only by the testbench and removed in the whole core, 8,300, and its data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 322.8 ps. The worst groups (timing table above) are fma's fourth stage, the FP and integer dividers' iterations, fp1's rounding, the issue queues and the BTB macros' inputs. The L2 bank macros' inputs, which failed by 222.2 ps at 768 end points, have left the list since each bank's address and enables come from its own registers. Decode's fetch-buffer flags no longer fail in the whole core (-206.8 and -280.5 ps in earlier runs, 148 end points), since instruction starts are marked as each packet enters the buffer and the pick of four and the buffer update read those marks; two earlier reworks of the aligner had made that loop worse (-566.7 and -377.5 ps) and were not kept. The decode paths that still fail in the whole core run from the D2 register through decode and the redirect priority into the redirect link (-103.6 ps, 46 end points, against -287.5 ps in a run with the start marks before fusion tested its immediates without their sum), the redirect pc and the output register, and from the fetch buffer's flags through the pick into the upper halfword of the fourth slot's D2 register (-72.5 ps, 23 end points). Alone, dgf_intex misses by 83.2 ps (the ALU write-back behind the op decode and the shift amount's fanout, and the divider's iteration) and dgf_fpu by 137.8 ps (fma's output stage, fp1's add normalization and the FP divider), although the synthesis tool's layout estimate meets the clock for both. The D-cache's miss registers, which failed by up to 183.8 ps in the whole core on paths from the load pipe's DC1 register, now take a free register's line, way, prefetch bit and write-back hold from every lookup, so the late allocate only changes the state, and dgf_dcache alone meets the clock with 47.4 ps to spare. dgf_lsu misses by 0.7 ps at the replay announce output (wakeup.replay_pdst_valid), whose path runs from the load queue's head pointer through the oldest-open and replay picks, and its layout estimate meets the clock with 69 ps to spare; it met the clock by 0.3 ps before the replay payload moved to macros, and reworks of the replay pick (a registered head mask, the two picks side by side, a wake bit formed in each entry) ended between -198 and -55 ps and were not kept. In one whole-core run dgf_lsu had 8 failing end points, the worst -42.8 ps at the store queue's head rob register (`u_lsu.u_sq.head_rob`), which follows the head pointer's advance. In the issue queues, the paths from rename through dispatch into the source state no longer fail (`src_q` was -154.1 ps over 203 end points). Still failing in dgf_issue in the last runs with the issue changes were `free` (-265.7 ps, 4 end points) and `swap_q` (-218.4), from the load queue's head through dispatch's fit check to the write valids, which in the queue now only pick among precomputed results, so the rest of that path lies in dispatch and dgf_lsu, and `replay_q` (-92.5), behind the LSU's replay announce. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it.
+- The core is 499,728 cells against the limit of 500,000 in the last whole-core run (`make synth`), 272 under it, and was 502,108 in the run before, on RTL that differed only in the polarity of dgf_issue's EX registers. Whole-core runs on nearly the same RTL have differed by several thousand cells in this release, so the margin lies within that spread. This tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together) and the settled branch records (439 in dgf_fetch alone). The load queue's replay payload in two register-file macros took 10,671 cells out of dgf_lsu alone. dgf_issue's queue and read-port changes took 1,907 out of dgf_issue alone while its EX registers were held inverted (156,110 cells, +156.8 ps), but the whole core grew with the inverted registers, so they were given up, and dgf_issue alone is now 159,044 cells with -28.8 ps. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 305.8 ps in the last run and 303.3 ps in the one before, against 309.4 ps at the start of this release's second round of timing fixes. That round took out the L2 bank macros' inputs (-222.2 ps at 768 end points, now fed from each bank's own registers), decode's fetch-buffer flags (-206.8 ps, now instruction starts are marked as a packet enters the buffer), the paths from rename through dispatch into the issue queues' source state, and the D-cache's miss registers in dgf_dcache alone (-68.5 ps to +47.4). Still failing in the last two runs: the radix-16 dividers' iterations (integer -260.9 ps, FP -303.3); the paths from the load pipe's DC1 register into the D-cache's miss, prefetch and head registers (-305.8 ps in the last run, none among the ten worst in the run before); the integer multiplier's first product register (-284.9); dgf_issue's read stage (-234.8) and its queues' free and source state (-202.9 and -155.6, from the load queue's head through dispatch's fit check); decode's output and redirect link (-216.8 and -172.1); fp1's add stage (-201.7); and rename's ready scoreboard (-183.4). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 143.0 ps (its write-back register and the divider's result), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 0.7 ps (the replay announce, from the load queue's head pointer through the oldest-open and replay picks; reworks of that pick ended between -198 and -55 ps and were not kept), although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
@@ -187,7 +189,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Decode checks TSR, TW and TVM at commit, not in decode.
 - `make pnr` fails on dgf_fetch, whose 20 fakeregfile_128x64 macros leave 521 router DRC violations at their M4 pin edges with a 10 um halo and 30% utilization (about 2,100 before); a hand placement of the macros in back-to-back pairs facing 16 um channels gave 1,526 and was not kept. dgf_lsu_storeset fails the same way with 510. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,651 to 49,942), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_decode, dgf_intex and dgf_fpu were laid out again on this tree's RTL, with the start marks and the fusion fit test, the ALU timing changes and the FP rounding and FP add timing changes, and pass (`make pnr`), and their routed netlists are proved (`make equiv EQ_ROUTED=1`). The ST queue, the register-file parts, dgf_issue_ports and the dgf_lsu parts were not laid out on this tree, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
 - `make equiv` has not proved the routed parts of dgf_lsu or the other parts of dgf_issue, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
-- `make gls` ran on the core as it stood after the integer and FP timing changes, not on the whole of this tree, and compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace.
+- `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace, and runs one program (ecall).
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
 - Two top-level programs cannot see whether they reached the case they aim at: dr15_fill_writeback sweeps the time at which a dirty line is evicted after its fill, but cannot tell whether a write-back met a fill still in the L2's fill buffer (the L2 testbench does see it), and alubr_priority sweeps the number of adds waiting in the ALU queues, but cannot tell whether the timed add was taken by ALU-BR.
