@@ -172,7 +172,6 @@ hold and repair buffers.
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
-dgf_issue_queue_st           10,750    16,126       0     52.5     0     350.9     10.1     865.5     22.4       150    pass
 dgf_issue_ports                 769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
 dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
@@ -212,12 +211,7 @@ dgf_decode                   22,112    30,416       0     50.9     0     253.3  
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
-dgf_issue_queue_alu0          6,529     8,790       0     48.2     0     644.4      7.2    1052.8     44.2       245    pass
-dgf_issue_queue_alu1          6,529     8,858       0     48.3     0     566.7      9.7    1010.1     46.1       332    pass
-dgf_issue_queue_alubr         8,516    12,550       0     50.3     0     464.8      9.6     959.8     51.7       182    pass
 dgf_issue_queue_muldiv        5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
-dgf_issue_queue_ld            4,506     6,152       0     48.9     0     704.6      9.3    1080.9     51.2       152    pass
-dgf_issue_queue_fp0           5,710     7,110       0     46.5     0     706.9     10.0    1086.0     42.5       283    pass
 dgf_issue_queue_fp1           4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_fetch                    29,191         -       -        -   521         -        -         -        -       766    fail
@@ -229,6 +223,29 @@ dgf_mmu                      24,985    33,426      12     44.2     0     324.9  
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
 dgf_dispatch                 12,280    20,755       0     31.1     0     172.6      7.7     836.2     49.3       498    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
+
+The third table gives the parts of dgf_issue and dgf_lsu laid out on this
+tree's RTL, in the order they were run. That RTL holds the issue queues'
+occupancy counted for each pair of bank writes, their free entries written
+in every cycle and their upper half of the age matrix, the read ports'
+single age compare of each pair of lanes, the load queue's replay payload in
+a register-file macro and the store queue's head ROB id register. Each part
+was laid out with four threads by ``make pnr PNR_UNITS=<part> NPROC=4``,
+one at a time, while a CI run held the load of the eight cores between 40
+and 50, and its routed netlist was then proved by ``make equiv EQ_ROUTED=1
+EQ_UNITS=<part>``. The proof column gives that run's time, and a part passes
+only when both the layout and the proof pass.
+
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
+Part                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Proof (s)  Result
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
+dgf_issue_queue_alu0          7,489    10,142       0     48.5     0     624.4      7.2    1044.9     47.2        96          8    pass
+dgf_issue_queue_st            9,090    11,008       0     45.8     0     606.9      9.9    1035.6     49.9       109         14    pass
+dgf_issue_queue_fp0           6,271     7,719       0     46.0     0     705.1      6.7    1079.4     43.0        96         10    pass
+dgf_issue_queue_ld            5,541     7,207       0     47.6     0     717.8      9.1    1085.3     48.3        86          8    pass
+dgf_issue_queue_alu1          7,489    10,113       0     48.5     0     665.6     10.2    1062.9     49.7        93          9    pass
+dgf_issue_queue_alubr        10,474    15,136       0     50.3     0     207.5      9.3     846.2     48.9       107         13    pass
+======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 Layout adds 16,515 cells to dgf_l2, 16,838 to dgf_rename and 12,210 to
 dgf_dcache, of which 11,322, 12,008 and 8,917 are hold buffers. Before its

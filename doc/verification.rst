@@ -648,7 +648,7 @@ proof but those of dgf_decode took the reference's unknown values as
 don't-care. The proof of dgf_intex's routed netlist on the RTL before its
 timing changes was still searching after 1,380 s and was stopped. Of the
 routed layout parts of dgf_issue, the register files, the read ports and the
-st queue were not checked, nor were those of dgf_lsu.
+st queue were not checked in those runs, nor were those of dgf_lsu.
 ``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
@@ -676,8 +676,17 @@ then laid out on that RTL, and its routed netlist was proved with four
 threads (41 s, the time in the table). dgf_intex with the ALU timing
 changes and dgf_fpu with the FP rounding and FP add timing changes were
 laid out again in the same way, and their routed netlists were proved (42 s
-and 41 s, the times in the table). Both checks were also run once on a netlist with a planted
-fault, and both failed: the proof of dgf_dispatch's routed netlist with two output
+and 41 s, the times in the table). The parts of dgf_issue and dgf_lsu laid
+out on this tree's RTL (the third results table of the implementation
+chapter) were proved one at a time by ``make equiv EQ_ROUTED=1
+EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
+(dgf_issue_queue_alu0), 14 s (dgf_issue_queue_st), 10 s
+(dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1)
+and 13 s (dgf_issue_queue_alubr), the times in the table. The routed
+netlists of dgf_issue_queue_muldiv, dgf_issue_queue_fp1 and dgf_issue_slots
+come from layouts of older RTL and were not proved again. Both checks were
+also run once on a netlist with a planted fault, and both failed: the proof
+of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
@@ -773,29 +782,9 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 3
      - equivalent
-   * - dgf_issue_queue_alu0
-     - routed
-     - 20
-     - equivalent
-   * - dgf_issue_queue_alu1
-     - routed
-     - 13
-     - equivalent
    * - dgf_issue_queue_muldiv
      - routed
      - 9
-     - equivalent
-   * - dgf_issue_queue_alubr
-     - routed
-     - 17
-     - equivalent
-   * - dgf_issue_queue_ld
-     - routed
-     - 18
-     - equivalent
-   * - dgf_issue_queue_fp0
-     - routed
-     - 20
      - equivalent
    * - dgf_issue_queue_fp1
      - routed
@@ -821,4 +810,27 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 83
      - equivalent
-
+   * - dgf_issue_queue_alu0
+     - routed
+     - 8
+     - equivalent
+   * - dgf_issue_queue_st
+     - routed
+     - 14
+     - equivalent
+   * - dgf_issue_queue_fp0
+     - routed
+     - 10
+     - equivalent
+   * - dgf_issue_queue_ld
+     - routed
+     - 8
+     - equivalent
+   * - dgf_issue_queue_alu1
+     - routed
+     - 9
+     - equivalent
+   * - dgf_issue_queue_alubr
+     - routed
+     - 13
+     - equivalent
