@@ -172,7 +172,6 @@ hold and repair buffers.
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
-dgf_issue_ports                 769       999       0     51.6     0     185.6     11.2     844.6     64.4        51    pass
 dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
 dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
 dgf_lsu_lq                   30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
@@ -198,8 +197,8 @@ cores was between 4 and 50 during these runs. Before them, dgf_l2,
 dgf_rename and dgf_dcache were laid out one after the other with four
 threads each, on the RTL in which all three are split into modules and
 dgf_l2 drives its data banks from registers, with a load of about 70. The
-other rows come from earlier runs of this tree. Of those, dgf_lsu_storeset,
-the issue queues and dgf_issue_slots had one or two threads on a machine
+other rows come from earlier runs of this tree. Of those, dgf_lsu_storeset
+had one or two threads on a machine
 loaded far beyond its cores, and the others had three threads, with up to
 five layout and proof runs sharing three cores. The runtimes therefore say
 little.
@@ -211,9 +210,6 @@ dgf_decode                   22,112    30,416       0     50.9     0     253.3  
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
-dgf_issue_queue_muldiv        5,498     6,825       0     46.1     0     568.6      9.6    1017.3     47.1       348    pass
-dgf_issue_queue_fp1           4,863     6,081       0     46.4     0     519.5      9.8     996.1     45.9       125    pass
-dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0       147    pass
 dgf_fetch                    29,191         -       -        -   521         -        -         -        -       766    fail
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
@@ -245,7 +241,14 @@ dgf_issue_queue_fp0           6,271     7,719       0     46.0     0     705.1  
 dgf_issue_queue_ld            5,541     7,207       0     47.6     0     717.8      9.1    1085.3     48.3        86          8    pass
 dgf_issue_queue_alu1          7,489    10,113       0     48.5     0     665.6     10.2    1062.9     49.7        93          9    pass
 dgf_issue_queue_alubr        10,474    15,136       0     50.3     0     207.5      9.3     846.2     48.9       107         13    pass
+dgf_issue_queue_muldiv        6,238     7,674       0     45.9     0     597.7      9.8    1031.1     50.3        97          7    pass
+dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7      8.7    1011.0     48.5        86          6    pass
+dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
+dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          -    fail
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
+
+dgf_issue_ports passes its layout but fails the proof. It has no clock,
+and the checker refuses a job that names ``clk`` (exit 4).
 
 Layout adds 16,515 cells to dgf_l2, 16,838 to dgf_rename and 12,210 to
 dgf_dcache, of which 11,322, 12,008 and 8,917 are hold buffers. Before its

@@ -681,12 +681,15 @@ out on this tree's RTL (the third results table of the implementation
 chapter) were proved one at a time by ``make equiv EQ_ROUTED=1
 EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_queue_alu0), 14 s (dgf_issue_queue_st), 10 s
-(dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1)
-and 13 s (dgf_issue_queue_alubr), the times in the table. The routed
-netlists of dgf_issue_queue_muldiv, dgf_issue_queue_fp1 and dgf_issue_slots
-come from layouts of older RTL and were not proved again. Both checks were
-also run once on a netlist with a planted fault, and both failed: the proof
-of dgf_dispatch's routed netlist with two output
+(dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1),
+13 s (dgf_issue_queue_alubr), 7 s (dgf_issue_queue_muldiv), 6 s
+(dgf_issue_queue_fp1) and 2 s (dgf_issue_slots), the times in the table. The
+proof of dgf_issue_ports fails, because the job names the clock clk, which
+this combinational part does not have, and the checker refuses the job (exit
+4). The same job without its clock line proved the netlist equal when run by
+hand, outside the target, so the part is still counted as failed. Both
+checks were also run once on a netlist with a planted fault, and both
+failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
@@ -778,18 +781,6 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 42
      - equivalent
-   * - dgf_issue_slots
-     - routed
-     - 3
-     - equivalent
-   * - dgf_issue_queue_muldiv
-     - routed
-     - 9
-     - equivalent
-   * - dgf_issue_queue_fp1
-     - routed
-     - 8
-     - equivalent
    * - dgf_fpu
      - routed
      - 41
@@ -834,3 +825,19 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - routed
      - 13
      - equivalent
+   * - dgf_issue_queue_muldiv
+     - routed
+     - 7
+     - equivalent
+   * - dgf_issue_queue_fp1
+     - routed
+     - 6
+     - equivalent
+   * - dgf_issue_slots
+     - routed
+     - 2
+     - equivalent
+   * - dgf_issue_ports
+     - routed
+     - -
+     - not proved, job refused
