@@ -177,8 +177,6 @@ dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6  
 dgf_lsu_lq                   30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
 dgf_lsu_sq                   41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
 dgf_lsu_storeset              7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
-dgf_lsu_load                  3,851    13,666       0     98.5     0     240.6     10.0     841.3     10.0        81    pass
-dgf_lsu_dtlb                 12,269    15,585       0     47.5     0      96.3     14.0     725.9     31.6       116    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
 In that set dgf_fetch (35,231 cells) stopped in the final report, because
@@ -245,6 +243,8 @@ dgf_issue_queue_muldiv        6,238     7,674       0     45.9     0     597.7  
 dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7      8.7    1011.0     48.5        86          6    pass
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          -    fail
+dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
+dgf_lsu_load                  4,959    10,514       0     67.5     0     147.8      9.1     817.5     51.9        80          4    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 dgf_issue_ports passes its layout but fails the proof. It has no clock,
