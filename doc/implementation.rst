@@ -174,7 +174,6 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
 dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
 dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
-dgf_lsu_lq                   30,075    41,776       0     50.8     0      18.0      7.8     706.4     13.6       182    pass
 dgf_lsu_sq                   41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
 dgf_lsu_storeset              7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
@@ -226,7 +225,7 @@ single age compare of each pair of lanes, the load queue's replay payload in
 a register-file macro and the store queue's head ROB id register. Each part
 was laid out with four threads by ``make pnr PNR_UNITS=<part> NPROC=4``,
 one at a time, while a CI run held the load of the eight cores between 40
-and 50, and its routed netlist was then proved by ``make equiv EQ_ROUTED=1
+and 60, and its routed netlist was then proved by ``make equiv EQ_ROUTED=1
 EQ_UNITS=<part>``. The proof column gives that run's time, and a part passes
 only when both the layout and the proof pass.
 
@@ -245,6 +244,7 @@ dgf_issue_slots                  61       109       0     76.0     0    1226.1  
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          -    fail
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
 dgf_lsu_load                  4,959    10,514       0     67.5     0     147.8      9.1     817.5     51.9        80          4    pass
+dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 dgf_issue_ports passes its layout but fails the proof. It has no clock,
