@@ -111,7 +111,7 @@ dgf_issue_regfile_int     dgf_issue_regfile    REGS=64 (of 144)
 dgf_issue_regfile_fp      dgf_issue_regfile    REGS=96 READS=6 WRITES=3
                                                ZERO_REG=0
 dgf_lsu_lq                dgf_lsu_lq           none
-dgf_lsu_sq                dgf_lsu_sq           none (41,310 cells)
+dgf_lsu_sq                dgf_lsu_sq           none (43,828 cells)
 dgf_lsu_storeset          dgf_lsu_storeset     none
 dgf_lsu_load              dgf_lsu_load         none
 dgf_lsu_dtlb              dgf_tlb              ENTRIES=32 PORTS=2 MISSES=2
@@ -174,7 +174,6 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 dgf_rename                   28,418    64,362      11     68.8     0       3.5   -124.4     656.0     11.6       667    fail
 dgf_issue_regfile_int        28,055    41,019       0     51.2     0     190.3     13.3     748.5     11.2       403    pass
 dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6     20.8     754.2     42.8       259    pass
-dgf_lsu_sq                   41,310    62,297       0     53.4     0      18.5      9.6     691.5     21.1       456    pass
 dgf_lsu_storeset              7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
@@ -245,10 +244,16 @@ dgf_issue_ports                 727       952       0     50.9     0     254.7  
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
 dgf_lsu_load                  4,959    10,514       0     67.5     0     147.8      9.1     817.5     51.9        80          4    pass
 dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
+dgf_lsu_sq                   43,828    54,321       0     46.4     0     127.5      7.8     797.5     55.5       266         43    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 dgf_issue_ports passes its layout but fails the proof. It has no clock,
 and the checker refuses a job that names ``clk`` (exit 4).
+
+On this RTL the ALU0 and ALU1 queues synthesize to 7,489 cells, against
+6,529 before the queue changes, and the ALU-BR queue to 10,474, against
+8,516. The ALU-BR queue has the least setup slack of the queues at WC
+(207.5 ps, against 464.8 ps before).
 
 Layout adds 16,515 cells to dgf_l2, 16,838 to dgf_rename and 12,210 to
 dgf_dcache, of which 11,322, 12,008 and 8,917 are hold buffers. Before its

@@ -684,13 +684,13 @@ EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1),
 13 s (dgf_issue_queue_alubr), 7 s (dgf_issue_queue_muldiv), 6 s
 (dgf_issue_queue_fp1), 2 s (dgf_issue_slots), 12 s (dgf_lsu_dtlb), 4 s
-(dgf_lsu_load) and 17 s (dgf_lsu_lq), the times in the table. The proof of
-dgf_issue_ports fails, because the job names the clock clk, which this
-combinational part does not have, and the checker refuses the job (exit 4).
-The same job without its clock line proved the netlist equal when run by
-hand, outside the target, so the part is still counted as failed. Both
-checks were also run once on a netlist with a planted fault, and both
-failed: the proof of dgf_dispatch's routed netlist with two output
+(dgf_lsu_load), 17 s (dgf_lsu_lq) and 43 s (dgf_lsu_sq), the times in the
+table. The proof of dgf_issue_ports fails, because the job names the clock
+clk, which this combinational part does not have, and the checker refuses
+the job (exit 4). The same job without its clock line proved the netlist
+equal when run by hand, outside the target, so the part is still counted as
+failed. Both checks were also run once on a netlist with a planted fault,
+and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
@@ -853,4 +853,8 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
    * - dgf_lsu_lq
      - routed
      - 17
+     - equivalent
+   * - dgf_lsu_sq
+     - routed
+     - 43
      - equivalent
