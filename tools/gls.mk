@@ -27,7 +27,7 @@ if grep -q -E '^(x|undriven|full_case|parallel_case) ' $(dir $(1))$(3).findings;
   echo "mode: replace"; \
   echo "golden_x: $$golden_x"; \
   echo "coarse_cells: true"; \
-  echo "clock: ['clk']"; \
+  if grep -q -E '^ *input +clk *;' $(dir $(1))$(3); then echo "clock: ['clk']"; fi; \
   echo "hints: ['$(5)']"; \
   echo "threads: $(NPROC)"; \
   echo "budget_wall_s: $(EQUIV_WALL_S)"; \
