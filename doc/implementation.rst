@@ -240,15 +240,14 @@ dgf_issue_queue_alubr        10,474    15,136       0     50.3     0     207.5  
 dgf_issue_queue_muldiv        6,238     7,674       0     45.9     0     597.7      9.8    1031.1     50.3        97          7    pass
 dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7      8.7    1011.0     48.5        86          6    pass
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
-dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          -    fail
+dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          6    pass
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
 dgf_lsu_load                  4,959    10,514       0     67.5     0     147.8      9.1     817.5     51.9        80          4    pass
 dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
 dgf_lsu_sq                   43,828    54,321       0     46.4     0     127.5      7.8     797.5     55.5       266         43    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
-dgf_issue_ports passes its layout but fails the proof. It has no clock,
-and the checker refuses a job that names ``clk`` (exit 4).
+dgf_issue_ports has no clock, so its proof job names none.
 
 On this RTL the ALU0 and ALU1 queues synthesize to 7,489 cells, against
 6,529 before the queue changes, and the ALU-BR queue to 10,474, against

@@ -684,12 +684,9 @@ EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1),
 13 s (dgf_issue_queue_alubr), 7 s (dgf_issue_queue_muldiv), 6 s
 (dgf_issue_queue_fp1), 2 s (dgf_issue_slots), 12 s (dgf_lsu_dtlb), 4 s
-(dgf_lsu_load), 17 s (dgf_lsu_lq) and 43 s (dgf_lsu_sq), the times in the
-table. The proof of dgf_issue_ports fails, because the job names the clock
-clk, which this combinational part does not have, and the checker refuses
-the job (exit 4). The same job without its clock line proved the netlist
-equal when run by hand, outside the target, so the part is still counted as
-failed. Both checks were also run once on a netlist with a planted fault,
+(dgf_lsu_load), 17 s (dgf_lsu_lq), 43 s (dgf_lsu_sq) and 6 s
+(dgf_issue_ports, whose job names no clock because the part has none), the
+times in the table. Both checks were also run once on a netlist with a planted fault,
 and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -840,8 +837,8 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_issue_ports
      - routed
-     - -
-     - not proved, job refused
+     - 6
+     - equivalent
    * - dgf_lsu_dtlb
      - routed
      - 12

@@ -100,7 +100,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
 | Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch; dgf_fetch fails with 521 router DRC violations at its macros' pins. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 127.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL; dgf_fetch has no routed netlist, the proof of dgf_issue_ports fails (the job names clk, which this combinational part lacks, so the checker refuses it), and the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL; dgf_fetch has no routed netlist, and the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -188,7 +188,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
 - `make pnr` fails on dgf_fetch, whose 20 fakeregfile_128x64 macros leave 521 router DRC violations at their M4 pin edges with a 10 um halo and 30% utilization (about 2,100 before); a hand placement of the macros in back-to-back pairs facing 16 um channels gave 1,526 and was not kept. dgf_lsu_storeset fails the same way with 510. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,651 to 49,942), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_decode, dgf_intex and dgf_fpu were laid out again on this tree's RTL, with the start marks and the fusion fit test, the ALU timing changes and the FP rounding and FP add timing changes, and pass (`make pnr`), and their routed netlists are proved (`make equiv EQ_ROUTED=1`). Of the parts of dgf_issue and dgf_lsu, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq were laid out on this tree's RTL and pass, and dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
-- `make equiv EQ_ROUTED=1` fails on dgf_issue_ports: its job names the clock clk, which dgf_issue_ports, a combinational part, does not have, so the checker refuses the job (exit 4). The job must leave out the clock for a part without one. The same job without its clock line proved the netlist equal when run by hand, which does not count as a pass of the target. `make equiv` has not proved the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
+- `make equiv` has not proved the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace, and runs one program (ecall).
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
