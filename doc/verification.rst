@@ -660,6 +660,9 @@ queues (budgets of 300 s and 600 s), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). That core held the
 integer and FP timing changes but not the other changes of this release.
+On the netlist of the RTL that ships, ``make gls`` passed with ``ecall``
+(3,552 cycles compared, the netlist out of reset after 16 cycles, unknown
+macro controls at 194 edges in reset and none after it).
 On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
 dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
 dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too. dgf_fetch has no
