@@ -98,7 +98,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Worst setup slack of the core at the slow corner | -305.8 ps with ideal wires (-303.3 ps in the run before) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 13 of 13 pass | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
-| Line and branch coverage of the RTL, and cover points | lines 98.2%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.7%); 25 of 26 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
+| Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
 | Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch; dgf_fetch fails with 521 router DRC violations at its macros' pins. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 127.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL; dgf_fetch has no routed netlist, and the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
