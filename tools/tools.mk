@@ -22,6 +22,10 @@ sim_parameter = -G$(1)
 # a log line of a source that does not build, as against a check that fails at run time
 SIM_BUILD_ERROR_PATTERN := ^[^ ]+:[0-9]+: error:
 
+# a log line of $error, $fatal or a failed assertion, and the exit status of a run that has one
+SIM_ERROR_PATTERN := ^(ERROR|FATAL):
+SIM_FAIL_STATUS := 1
+
 # elaboration check of synthesis: no latch, loop, undriven or multiply driven net
 LINT_SYNTH := gatesyn lint
 LINT_SYNTH_FLAGS := --rules chip --no-latches --blackbox dgf_clock_gate
