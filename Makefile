@@ -76,15 +76,27 @@ $(LINT_DIR)/%.slang_synth: FORCE
 # gets the test <name>, which runs the top module tb_<name> with seed 1. The top-level testbench
 # and programs come from dv/tb/tb.mk and dv/tests/tests.mk.
 #
-# dv/known_failures.txt names tests that are known to fail, one a line with its reason after the
-# name. They still run and are reported, but only other failures fail the target.
+# dv/known_failures.txt lists the tests that are known to fail, one a line with three fields
+# separated by single tabs: the test, an extended regular expression and the reason. A listed test
+# still runs. It is reported as KNOWN only when the log reports a failure or the simulator exits
+# with its failure status, and every failure line of the log matches the expression. The failure
+# lines are those that match the test's fail pattern, the top-level testbench's error lines and
+# the simulator's error and build error lines. A time-out, another exit status, a log without
+# failure lines or a failure line that does not match is reported as FAIL. For a program on the
+# core the expression names the tohost code of the failing check, such as 'tohost 3 \(code 1\)$'
+# for CHECK 1, and for a bandwidth bound the figure that the testbench prints. A line in another
+# form, or one that names an undeclared test or a test listed before, is reported as FAIL and
+# excuses nothing.
 
 TESTS :=
 TEST_TIMEOUT := 600
 TEST_PASS_PATTERN := ^(TEST PASSED|PASS )
 TEST_FAIL_PATTERN := ^(TEST FAILED|FAIL )
+TEST_ERROR_PATTERN := ^tb: error|$(SIM_ERROR_PATTERN)|$(SIM_BUILD_ERROR_PATTERN)
 TEST_DIR := $(BUILD)/test
 KNOWN_FAILURES := dv/known_failures.txt
+KNOWN_FAILURE_STATUS := ^(exit status $(SIM_FAIL_STATUS)|the log reports a failure)$$
+TEST_SUMMARY := dv/scripts/test_summary.sh
 
 define sim_test
 TESTS += $(1)
@@ -110,6 +122,8 @@ ifneq ($(DUPLICATE_TESTS),)
 $(error tests declared twice: $(DUPLICATE_TESTS))
 endif
 
+DECLARED_TESTS := $(TESTS)
+
 # make test TEST_FILTER='name ..' runs only these
 ifneq ($(TEST_FILTER),)
 TESTS := $(filter $(TEST_FILTER),$(TESTS))
@@ -132,30 +146,12 @@ $(TEST_DIR)/%.status: FORCE $$(TEST_DEPS_$$*)
 	  echo "the log reports a failure" > $@; \
 	elif ! grep -q -E '$(or $(TEST_PASS_PATTERN_$*),$(TEST_PASS_PATTERN))' $(TEST_DIR)/$*.log; then \
 	  echo "no pass line in the log" > $@; \
-	else echo pass > $@; fi
+	else echo pass > $@; fi; \
+	grep -E '$(or $(TEST_FAIL_PATTERN_$*),$(TEST_FAIL_PATTERN))|$(TEST_ERROR_PATTERN)' \
+	  $(TEST_DIR)/$*.log > $(TEST_DIR)/$*.failures || true
 
-define test_summary
-passed=0; failed=0; known=0; \
-[ -n "$(strip $(TESTS))" ] || { echo "no tests declared"; failed=1; }; \
-if [ -f $(KNOWN_FAILURES) ] && grep -v -E '^\s*(#|$$)' $(KNOWN_FAILURES) | grep -q -v -E '^\S+\s+\S'; then \
-  echo "$(KNOWN_FAILURES): every line needs a test name and a reason"; failed=$$((failed + 1)); fi; \
-for name in $(TESTS); do \
-  status=$$(cat $(TEST_DIR)/$$name.status 2>/dev/null || echo "did not run"); \
-  reason=$$([ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n { $$1 = ""; sub(/^ +/, ""); print; exit }' \
-    $(KNOWN_FAILURES)); \
-  if [ "$$status" = pass ]; then \
-    passed=$$((passed + 1)); \
-    if [ -n "$$reason" ]; then echo "PASS    $$name (listed as a known failure)"; else echo "PASS    $$name"; fi; \
-  elif [ -n "$$reason" ]; then \
-    known=$$((known + 1)); echo "KNOWN   $$name: $$status; known failure: $$reason"; \
-  else \
-    failed=$$((failed + 1)); echo "FAIL    $$name: $$status, log $(TEST_DIR)/$$name.log"; \
-  fi; \
-done; \
-echo "$$known known failures"; \
-echo "$$passed passed, $$failed failed"; \
-[ $$failed -eq 0 ]
-endef
+test_summary = bash $(TEST_SUMMARY) $(TEST_DIR) $(KNOWN_FAILURES) '$(KNOWN_FAILURE_STATUS)' \
+  '$(DECLARED_TESTS)' $(TESTS)
 
 # elaboration check
 #

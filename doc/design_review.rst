@@ -175,8 +175,8 @@ written.
        never makes a second entry for one block address.
      - ``make synth`` of the fetch unit and of the core; loops of one and
        two blocks in ``tb_fetch``; ``dgf_fetch_chk`` (no two valid
-       entries match); ``ubtb_loop_rate.S``, ``ubtb_redirect_hit.S``,
-       ``ubtb_disagree.S``, ``ubtb_smc.S`` and
+       entries match); ``ubtb_loop_rate.S``, ``ubtb_loop_counts.S``,
+       ``ubtb_redirect_hit.S``, ``ubtb_disagree.S``, ``ubtb_smc.S`` and
        ``ubtb_wrong_path_fault.S``
    * - DR-15
      - A store's line is filled through the L2 fill buffer, which waits
@@ -268,8 +268,7 @@ written.
      - A direction override decrements the entry's counter, and only a
        wrong exit or target invalidates it.
      - Events 28 and 29 on the alternating branch of ``tb_fetch``;
-       ``ubtb_alternating.S`` and the false-taken case of
-       ``ubtb_disagree.S``
+       ``ubtb_alternating.S`` and ``ubtb_false_taken.S``
 
 Second review
 -------------

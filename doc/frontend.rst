@@ -323,8 +323,12 @@ entered mispredict in the direction predictor. A
 hand-run program that counted event 1 around two runs of the loop saw 6
 mispredicts in a run of 400 rounds (465 cycles) and 7 in a run of 1,200
 (1,270 cycles), the exit included.
-The loop of two blocks in ``ubtb_loop_rate`` takes 2,005 cycles for 1,000
-rounds when run by hand, as the difference of its long and short runs.
+The loop of two blocks in ``ubtb_loop_counts`` takes 2,001 cycles for
+1,000 rounds, as the difference of its long and short runs. The same
+difference for the loop of one block is 1,008 cycles in ``ubtb_loop_rate``,
+within its range of 1,000 to 1,016, but 993 in ``ubtb_loop_counts``, which
+runs the loop after the same warm-up and does not check it, so whether the
+range is met depends on where the code is placed.
 
 In this build matmul's inner loop of seven instructions lies inside one
 fetch block. Its warm pass loses no dispatch slot to the record queue

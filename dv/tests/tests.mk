@@ -72,7 +72,8 @@ TESTS_CORE_ONLY += lsu_split_canon_s_sv39 lsu_split_canon_s_sv48 \
   lsu_split_canon_u_sv39 lsu_split_canon_u_sv48 lsu_split_dirty
 TESTS_CORE_ONLY += lsu_split_buffers lsu_split_pages
 # micro-BTB events, loop rates and walk counts
-TESTS_CORE_ONLY += ubtb_loop_rate ubtb_alternating ubtb_disagree ubtb_smc ubtb_wrong_path_fault
+TESTS_CORE_ONLY += ubtb_loop_rate ubtb_loop_counts ubtb_alternating ubtb_disagree ubtb_false_taken ubtb_smc \
+  ubtb_wrong_path_fault
 # ALU-BR select, timed with mcycle
 TESTS_CORE_ONLY += alubr_priority
 # a failed fill, which Spike cannot answer

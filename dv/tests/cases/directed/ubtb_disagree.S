@@ -1,10 +1,11 @@
 /*
  * Runs on the core testbench only, because it reads the micro-BTB events.
  *
- * P2 disagrees with the micro-BTB in each of the four ways, and in each the
- * program must compute what the reference model does. Once P2 has settled,
- * the micro-BTB must follow it: no override in steady state, except where
- * the table is too small. Steady figures are differences between runs of
+ * P2 disagrees with the micro-BTB in three ways, and in each the program
+ * must compute what the reference model does. The fourth way, a taken exit
+ * that is taken no more, is ubtb_false_taken. Once P2 has settled, the
+ * micro-BTB must follow it: no override in steady state, except where the
+ * table is too small. Steady figures are differences between runs of
  * LONG and SHORT trips.
  *
  *   exit      a block whose taken exit moves to an earlier branch, and back
@@ -13,13 +14,6 @@
  *             block is an override and costs the bubble of a taken exit
  *             (two cycles a block, within 5 percent), against 24 blocks
  *             that all hit (one cycle a block, within 5 percent)
- *   false     a branch taken many times, then never; after two direction
- *             overrides its counter is below the threshold and the entry
- *             stops redirecting, so the loop runs as fast as a copy whose
- *             branch was never taken. The overrides of the run that follows the
- *             change, less those of the next run, are logged but not
- *             checked, because two is less than the edges of a window
- *             can move.
  */
 #include "dgf_test.h"
 #include "ubtb_measure.h"
@@ -27,7 +21,6 @@
 #define SHORT        40
 #define LONG         840
 #define TRIPS        (LONG - SHORT)
-#define SLACK        16
 #define RING_MISSED  40
 #define RING_HITS    24
 #define RING_SHORT   4
@@ -137,34 +130,6 @@ main:
   CHECK 14
   EXPECT_RANGE s5, 0, (RING_HITS * RING_ROUNDS) * 21 / 20
 
-  /* false: taken until the counter saturates, then never */
-  CHECK 15
-  li a1, 1
-  RUN one_exit, LONG
-  li a1, 0
-  RUN one_exit, SHORT
-  mv s8, s4
-  RUN one_exit, 1
-  RUN one_exit, SHORT
-  sub s8, s8, s4
-  RUN one_exit, 1
-  REPORT s8
-  CHECK 16
-  RUN_DELTA one_exit, SHORT, LONG
-  REPORT s5
-  REPORT s6
-  REPORT s7
-  EXPECT_EVENTS s6, (TRIPS)
-  CHECK 17
-  EXPECT_EVENTS s7, 0
-  CHECK 18
-  mv s8, s5
-  li a1, 0
-  RUN one_exit_fresh, SHORT
-  RUN_DELTA one_exit_fresh, SHORT, LONG
-  REPORT s5
-  add t0, s5, SLACK
-  blt t0, s8, dgf_fail
   PASS
 
   .option push
@@ -226,23 +191,4 @@ ring:
   RING_OF ring_missed, RING_MISSED
   RING_OF ring_hits, RING_HITS
 
-/* a0 trips of a branch that ends its block, taken while a1 is set */
-.macro ONE_EXIT name
-  .balign 32
-\name:
-  li a4, 0
-  j 1f
-  .balign 32
-  .skip 24
-1:
-  addi a0, a0, -1
-  bnez a1, 2f
-  addi a4, a4, 1
-2:
-  bnez a0, 1b
-  ret
-.endm
-
-  ONE_EXIT one_exit
-  ONE_EXIT one_exit_fresh
   .option pop

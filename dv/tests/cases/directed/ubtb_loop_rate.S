@@ -1,12 +1,10 @@
 /*
  * Runs on the core testbench only, because it reads the micro-BTB events.
  *
- * A loop of one block must run one round a cycle from the micro-BTB, and a
- * loop of two blocks, the first entered at its last instruction, one round
- * in two cycles. Both count event 28 once a round and event 29 never. Each
+ * A loop of one block must run one round a cycle from the micro-BTB. The
  * figure is the difference between a run of LONG and one of SHORT rounds,
- * and is reported as a perf line: cycles, hits and overrides of the one
- * block loop, then of the two block loop.
+ * and is reported as a perf line, followed by the hits and overrides of
+ * the same runs, which ubtb_loop_counts checks.
  */
 #include "dgf_test.h"
 #include "ubtb_measure.h"
@@ -31,21 +29,6 @@ main:
   REPORT s6
   REPORT s7
   EXPECT_RANGE s5, ROUNDS, ROUNDS + SLACK
-  CHECK 2
-  EXPECT_EVENTS s6, ROUNDS
-  CHECK 3
-  EXPECT_EVENTS s7, 0
-
-  CHECK 4
-  RUN_DELTA two_blocks, SHORT, LONG
-  REPORT s5
-  REPORT s6
-  REPORT s7
-  EXPECT_RANGE s5, 2 * ROUNDS, 2 * ROUNDS + SLACK
-  CHECK 5
-  EXPECT_EVENTS s6, ROUNDS
-  CHECK 6
-  EXPECT_EVENTS s7, 0
   PASS
 
   .option push
