@@ -1833,6 +1833,5 @@ Further programs check ordering cases that no model covers:
      - LR, a wait of 512 cycles (four times the 128-cycle hold), then
        loads of 16 lines of the reserved line's D-cache set. The SC fails
        and writes nothing. The same wait without the loads leaves the
-       reservation in place. The testbench tells the reference model to
-       drop its reservation when the core retires an SC without a store.
+       reservation in place.
 

@@ -30,6 +30,9 @@ module dgf_tb_commit_monitor
   localparam longint unsigned WriteErrorDelay = 32;
   localparam logic [6:0] CsrCounters = 7'b1011000;
 
+  // cycles the reserved line is held from eviction after its LR commits
+  localparam longint unsigned HoldCycles = 128;
+
   typedef struct {
     longint unsigned pc;
     int unsigned     insn;
@@ -60,6 +63,10 @@ module dgf_tb_commit_monitor
   longint unsigned        line_high         [4];
   longint unsigned        line_low          [4];
   longint unsigned        time_seen;
+
+  // latest committed LR with no SC, trap or interrupt since
+  bit                     reservation_held;
+  longint unsigned        reservation_cycle;
 
   function automatic void step(output commit_t commit);
     int status;
@@ -192,8 +199,19 @@ module dgf_tb_commit_monitor
            insn[31:20] == csr;
   endfunction
 
+  function automatic bit is_lr(logic [31:0] insn);
+    return insn[6:0] == 7'h2f && insn[31:27] == 5'h02;
+  endfunction
+
   function automatic bit is_sc(logic [31:0] insn);
     return insn[6:0] == 7'h2f && insn[31:27] == 5'h03;
+  endfunction
+
+  // The D-cache evicts into the L2 inside the core, so no eviction of the reserved line shows at
+  // the ports, and one inside the hold is itself a fault. The hold is taken to start in the LR's
+  // own commit cycle, the reading that lets an SC fail 128 cycles after it.
+  function automatic bit sc_may_fail();
+    return !reservation_held || cycle - reservation_cycle >= HoldCycles;
   endfunction
 
   function automatic bit is_time_read(logic [31:0] insn);
@@ -307,6 +325,7 @@ module dgf_tb_commit_monitor
     logic [63:0] store_paddr;
     logic [63:0] store_data;
     int store_size;
+    bit sc_failed;
 
     fused = retire.fused[slot];
     if (retire.rd_valid[slot] && !retire.rd_fp[slot] && retire.rd[slot] != 0 && !fused) begin
@@ -315,8 +334,9 @@ module dgf_tb_commit_monitor
         sync_store_fill(retire.rd_value[slot]);
       end
     end
-    // a failed SC may follow an eviction of the reserved line
-    if (!fused && is_sc(retire.insn[slot]) && !retire.store_valid[slot]) dgf_ref_drop_reservation();
+    // a failed SC past the hold may follow an eviction the model cannot see
+    sc_failed = !fused && is_sc(retire.insn[slot]) && !retire.store_valid[slot];
+    if (sc_failed && sc_may_fail()) dgf_ref_drop_reservation();
     step(first);
     if (first.trap != 0) begin
       mismatch(slot, $sformatf("model traps with cause %0d where the core retires", first.cause),
@@ -327,6 +347,22 @@ module dgf_tb_commit_monitor
     expect_equal(slot, "instruction", 64'(parcel(first.insn)), 64'(parcel(retire.insn[slot])));
     if (expected_pc_known)
       expect_equal(slot, "pc after the previous instruction", expected_pc, first.pc);
+
+    // reservation
+    if (sc_failed && first.mem_valid != 0) begin
+      mismatch(slot, $sformatf(
+               "SC failed %0d cycles after the LR of cycle %0d, with no trap since",
+               cycle - reservation_cycle,
+               reservation_cycle
+               ), 64'd0, 64'd1);
+      return;
+    end
+    if (!fused && is_lr(retire.insn[slot])) begin
+      reservation_held  = 1'b1;
+      reservation_cycle = cycle;
+    end
+    if (!fused && is_sc(retire.insn[slot])) reservation_held = 1'b0;
+
     expected = '{
         first.rd_valid != 0 && (first.rd_fp != 0 || first.rd != 0),
         first.rd_fp != 0,
@@ -509,6 +545,7 @@ module dgf_tb_commit_monitor
       instret = 0;
       last_retire = cycle;
       time_seen = 0;
+      reservation_held = 1'b0;
       foreach (line_high[i]) line_high[i] = 0;
       foreach (line_low[i]) line_low[i] = 0;
     end else begin
@@ -536,6 +573,7 @@ module dgf_tb_commit_monitor
         if (retire.trap_valid && !failed) begin
           if (retire.trap_interrupt) check_interrupt();
           else check_exception();
+          reservation_held = 1'b0;
         end
         if (retire.valid != '0 || retire.trap_valid) last_retire = cycle;
       end
