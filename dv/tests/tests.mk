@@ -77,6 +77,8 @@ TESTS_CORE_ONLY += ubtb_loop_rate ubtb_alternating ubtb_disagree ubtb_smc ubtb_w
 TESTS_CORE_ONLY += alubr_priority
 # a failed fill, which Spike cannot answer
 TESTS_CORE_ONLY += dr15_fill_error
+# atomics to the ordering device, which Spike sees as plain memory
+TESTS_CORE_ONLY += io_atomic io_atomic_sv39 io_atomic_sv48
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
