@@ -375,7 +375,7 @@ module dgf_lsu_load
         verdict.reason = WAIT_TLB;
       end else if (tlb_page_fault || tlb_access_fault) begin
         verdict.fault = 1'b1;
-      end else if (tlb_io && (access_misaligned || dc1.pass != PASS_NORMAL)) begin
+      end else if (tlb_io && (access_misaligned || dc1.lr || dc1.pass != PASS_NORMAL)) begin
         verdict.fault = 1'b1;
       end else if (tlb_io || dc1.lr) begin
         verdict.head_op = 1'b1;
