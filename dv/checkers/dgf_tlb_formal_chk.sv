@@ -2,7 +2,8 @@ module dgf_tlb_formal_chk
   import dgf_pkg::*;
 #(
     parameter int unsigned PORTS  = 1,
-    parameter int unsigned MISSES = 1
+    parameter int unsigned MISSES = 1,
+    parameter bit          SPLIT  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -90,11 +91,31 @@ module dgf_tlb_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n) cleared_fault |-> !fault_valid)
   else $error("%m: fault record kept across a flush");
 
+  // the lookup that hit answers, made a cycle earlier in a split tlb
+  logic [PORTS-1:0]            answered_valid;
+  logic [PORTS-1:0][VPN_W-1:0] answered_vpn;
+
+  if (SPLIT) begin : g_split
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        answered_valid <= '0;
+      end else begin
+        answered_valid <= lookup_valid;
+      end
+      answered_vpn <= lookup_vpn;
+    end
+  end else begin : g_same
+    assign answered_valid = lookup_valid;
+    assign answered_vpn   = lookup_vpn;
+  end
+
+  // A split lookup is checked against the cleared state of its use cycle, which includes a
+  // flush in its lookup cycle, because such a lookup must read as a miss.
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assert property (@(posedge clk) disable iff (!rst_n)
-        lookup_valid[p] && (cleared_all || (cleared_one && lookup_vpn[p] == cleared_vpn)) |->
+        answered_valid[p] && (cleared_all || (cleared_one && answered_vpn[p] == cleared_vpn)) |->
         !hit[p])
-    else $error("%m: port %0d hit %h after a flush, before any walk answered", p, lookup_vpn[p]);
+    else $error("%m: port %0d hit %h after a flush, before any walk answered", p, answered_vpn[p]);
   end
 
   // one walk out for each miss register
@@ -105,7 +126,8 @@ endmodule
 
 bind dgf_tlb dgf_tlb_formal_chk #(
     .PORTS (PORTS),
-    .MISSES(MISSES)
+    .MISSES(MISSES),
+    .SPLIT (SPLIT)
 ) tlb_formal_checker (
     .clk            (clk),
     .rst_n          (rst_n),

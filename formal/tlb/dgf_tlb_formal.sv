@@ -3,6 +3,7 @@ module dgf_tlb_formal
 #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned PORTS = 2,
+    parameter bit SPLIT = 1'b0,
     localparam int unsigned IndexWidth = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -58,7 +59,8 @@ module dgf_tlb_formal
 
   dgf_tlb #(
       .ENTRIES(ENTRIES),
-      .PORTS  (PORTS)
+      .PORTS  (PORTS),
+      .SPLIT  (SPLIT)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -152,6 +154,25 @@ module dgf_tlb_formal
     end
   end
 
+  // The lookup that hit answers, made a cycle earlier in a split tlb. A split hit that answers no
+  // lookup carries no meaning, but a same-cycle hit is held low with or without a lookup.
+  logic [PORTS-1:0]            answered_valid;
+  logic [PORTS-1:0][VPN_W-1:0] answered_vpn;
+
+  if (SPLIT) begin : g_split
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        answered_valid <= '0;
+      end else begin
+        answered_valid <= lookup_valid;
+      end
+      answered_vpn <= lookup_vpn;
+    end
+  end else begin : g_same
+    assign answered_valid = '1;
+    assign answered_vpn   = lookup_vpn;
+  end
+
   // the last request, to check that it holds until taken
   logic                past_valid;
   logic                request_waiting;
@@ -228,19 +249,22 @@ module dgf_tlb_formal
         assert (!dut.fault_valid);
       end
       for (int p = 0; p < PORTS; p++) begin
-        if (cleared_all || (cleared_one && lookup_vpn[p] == cleared_vpn)) begin
+        if (answered_valid[p] && (cleared_all || (cleared_one && answered_vpn[p] == cleared_vpn)))
+        begin
           assert (!hit[p]);
         end
       end
 
-      // the lowest matching entry wins, whole
+      // the lowest matching entry wins, whole (same-cycle form only)
       for (int p = 0; p < PORTS; p++) begin
-        assert (dut.entry_hit[p] == found[p]);
-        if (found[p]) begin
-          assert (dut.hit_index[p] == winner[p]);
-          if (hit[p] && !dut.fault_hit[p]) begin
-            assert (ppn[p] == winner_ppn[p]);
-            assert (io[p] == dut.entry[winner[p]].io);
+        if (!SPLIT) begin
+          assert (dut.entry_hit[p] == found[p]);
+          if (found[p]) begin
+            assert (dut.hit_index[p] == winner[p]);
+            if (hit[p] && !dut.fault_hit[p]) begin
+              assert (ppn[p] == winner_ppn[p]);
+              assert (io[p] == dut.entry[winner[p]].io);
+            end
           end
         end
       end
