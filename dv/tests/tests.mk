@@ -42,6 +42,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events wrong_path_walk_fault tlb_pages tlb_thrash interp calls filter_smc
+TESTS_CORE_ONLY += filter_pages filter_fencei_alias
 TESTS_CORE_ONLY += storeset_train
 TESTS_CORE_ONLY += vm_data_sv39
 TESTS_CORE_ONLY += vm_data_sv48
@@ -77,6 +78,7 @@ TESTS_CORE_ONLY += ubtb_loop_rate ubtb_alternating ubtb_disagree ubtb_smc ubtb_w
 TESTS_CORE_ONLY += alubr_priority
 # a failed fill, which Spike cannot answer
 TESTS_CORE_ONLY += dr15_fill_error
+TESTS_CORE_ONLY += filter_fetch_fault
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
