@@ -435,6 +435,68 @@ record trains. A record can therefore skip an update that an
 older record has made necessary in between, and every record predicted
 before its counter saturated still takes its read.
 
+Branch-free filter
+------------------
+
+The branch-free filter holds the addresses of fetch blocks in which decode
+found no control transfer. P0 looks it up with the next block in order,
+whose address sits in a register from the cycle before, and a hit gates the
+BTB, direction and indirect reads of that block when it is launched from
+its first halfword. P1 then predicts the block as falling through. A block
+launched by a redirect, by an override from P2 or by a micro-BTB hit is
+never gated. A gated block is counted by event 14.
+
+The filter compares whole block addresses (pc bits 47:5). Two region
+registers hold the upper bits of a block address, and each of 16 entries
+names a region register and holds the block's position in the 1 KiB
+region. An entry matches when it is valid, the region register it names is
+valid and holds the upper bits of the address, and its own bits equal the
+lower bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Register
+     - Bits
+     - Content
+   * - Region, 2
+     - 38
+     - pc bits 47:10 of the blocks of its entries.
+   * - Region valid, 2
+     - 1
+     - The region register is in use.
+   * - Last region
+     - 1
+     - The region register of the last insertion.
+   * - Entry valid, 16
+     - 1
+     - The entry is in use.
+   * - Entry region, 16
+     - 1
+     - The region register that the entry names.
+   * - Entry block, 16
+     - 5
+     - pc bits 9:5 of the block.
+   * - Next entry
+     - 4
+     - The entry that the next insertion writes, in round-robin order.
+
+Decode reports every block it releases with whether the block holds a
+branch (see Decode), and the filter acts on the report a cycle later. A
+block with a branch clears every entry that matches it. A block without one
+is inserted when it was fetched from its first halfword and predicted not
+taken, and no entry matches it yet. The insertion writes the next entry.
+When no region register holds the block's upper bits, a free register takes
+them, or else the register not named by the last insertion, and every entry
+that names the replaced register is cleared in the same cycle.
+
+Reset clears the filter. ``fence.i`` and ``sfence.vma`` clear it from their
+requests to the I-cache and the MMU until the back end next redirects fetch,
+because after either of them a block address can hold other code. Decode
+still releases blocks fetched before the fence up to that redirect, and none
+of them is inserted.
+
 Decode
 ------
 

@@ -84,6 +84,8 @@ module dgf_fetch
 
   // branch-free filter
   logic filter_hit;
+  logic fence_request;
+  logic filter_hold;
 
   logic redirect_waiting;
 
@@ -428,6 +430,20 @@ module dgf_fetch
   );
 
   // branch-free filter
+  // fence.i and sfence.vma can put other code at a block address, and decode still releases blocks
+  // fetched before them until the back end redirects fetch, so the filter stays empty until then
+  assign fence_request = fence.icache_invalidate_request || fence.sfence_request;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      filter_hold <= 1'b0;
+    end else if (fence_request) begin
+      filter_hold <= 1'b1;
+    end else if (backend_redirect) begin
+      filter_hold <= 1'b0;
+    end
+  end
+
   dgf_fetch_filter u_filter (
       .clk(clk),
       .rst_n(rst_n),
@@ -438,7 +454,7 @@ module dgf_fetch
                     release_entry.pred_valid && !release_entry.pred_taken),
       .remove(release_valid_q && release_has_branch_q),
       .update_block(release_entry.pc[TARGET_W-1:OFFSET_W]),
-      .clear(fence.icache_invalidate_request)
+      .clear(fence_request || filter_hold)
   );
 
 

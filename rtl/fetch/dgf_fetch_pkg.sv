@@ -83,9 +83,11 @@ package dgf_fetch_pkg;
     target_t                   target;
   } indirect_entry_t;
 
-  // branch-free filter
+  // branch-free filter: region registers of 1 KiB, and entries naming a region and a block in it
+  localparam int FILTER_REGIONS = 2;
   localparam int FILTER_ENTRIES = 16;
-  localparam int FILTER_TAG_W = 12;
+  localparam int FILTER_BLOCK_W = 5;
+  localparam int FILTER_REGION_W = BLOCK_W - FILTER_BLOCK_W;
 
   // micro-btb: fully associative, partial tags
   localparam int UBTB_ENTRIES = 32;

@@ -43,7 +43,11 @@ interface dgf_fence_if;
   modport lsu(output sq_empty, output side_effect_pending, input clear_reservation);
   modport dcache(input dcache_clean_request, output dcache_clean_done);
   modport icache(input icache_invalidate_request, output icache_invalidate_done);
-  modport fetch(input icache_invalidate_request, input icache_invalidate_done);
+  modport fetch(
+      input icache_invalidate_request,
+      input icache_invalidate_done,
+      input sfence_request
+  );
   modport mmu(
       input sfence_request,
       input sfence_vaddr_valid,

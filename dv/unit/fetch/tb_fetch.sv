@@ -289,6 +289,9 @@ module tb_fetch;
   bit fence_done = 0;
   bit fence_check = 0;
   int fences_seen = 0;
+  bit sfence_done = 0;
+  bit sfence_check = 0;
+  int sfences_seen = 0;
   bit walk_check = 0;
   localparam int ResetCycle = 3000;
 
@@ -327,6 +330,7 @@ module tb_fetch;
     flush.pc                        = 0;
     fence.icache_invalidate_request = 0;
     fence.icache_invalidate_done    = 0;
+    fence.sfence_request            = 0;
     ftq.ready                       = 0;
   end
 
@@ -653,6 +657,19 @@ module tb_fetch;
     end
   end
 
+  // the filter stays empty from a fence until the back end redirects fetch
+  bit filter_held = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      filter_held <= 0;
+    end else begin
+      if (filter_held && dut.u_filter.valid != '0)
+        fail("filter took a block between a fence and the next back-end redirect");
+      if (fence.icache_invalidate_request || fence.sfence_request) filter_held <= 1;
+      else if (dut.backend_redirect) filter_held <= 0;
+    end
+  end
+
   // array-enable monitor: a gated block never holds a branch, and gating happens
   always @(posedge clk) begin
     if (rst_n && dut.p0_launch) begin
@@ -713,6 +730,7 @@ module tb_fetch;
           call_stack.delete();
           jal_redirects.delete();
           fence_done = 0;
+          sfence_done = 0;
           // statistics cover the run after the reset
           returns = 0;
           pattern_branches = 0;
@@ -748,7 +766,7 @@ module tb_fetch;
       commit.record                   = 0;
       ftq.ready                       = ($urandom_range(0, 9) != 0);
 
-      // fence.i empties the branch-free filter
+      // fence.i empties the branch-free filter, and commit flushes soon after it
       fence.icache_invalidate_request = 0;
       if (fence_check) begin
         fence_check = 0;
@@ -761,6 +779,23 @@ module tb_fetch;
         fence_done = 1;
         fence_check = 1;
         fence.icache_invalidate_request = 1;
+        flush_countdown = 8;
+      end
+
+      // and so does sfence.vma
+      fence.sfence_request = 0;
+      if (sfence_check) begin
+        sfence_check = 0;
+        if (dut.u_filter.valid != '0) fail("filter not cleared by sfence.vma");
+        sfences_seen++;
+      end
+      if (!sfence_done && arch_pc >= LongLoop && arch_pc < LongLoop + 256 && trip_count.exists(
+              LongLoop + 252
+          ) && trip_count[LongLoop+252] == long_trips / 4) begin
+        sfence_done = 1;
+        sfence_check = 1;
+        fence.sfence_request = 1;
+        flush_countdown = 8;
       end
 
       // commit one resolved record a cycle
@@ -844,6 +879,7 @@ module tb_fetch;
     if (!finished) fail("program did not finish");
     if (resets_seen == 0) fail("no reset in mid-traffic");
     if (fences_seen == 0) fail("fence.i never reached the filter");
+    if (sfences_seen == 0) fail("sfence.vma never reached the filter");
     if (loop_mispredicts_late > 1) fail("taken loop branch mispredicted after training");
     if (real'(loop_blocks) / real'(loop_cycles) < 0.45)
       fail("taken loop runs slower than a block every two cycles");
