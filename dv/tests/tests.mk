@@ -42,6 +42,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events wrong_path_walk_fault tlb_pages tlb_thrash interp calls filter_smc
+TESTS_CORE_ONLY += filter_pages filter_fencei_alias
 TESTS_CORE_ONLY += storeset_train
 TESTS_CORE_ONLY += vm_data_sv39
 TESTS_CORE_ONLY += vm_data_sv48
@@ -80,6 +81,8 @@ TESTS_CORE_ONLY += alubr_priority
 TESTS_CORE_ONLY += dr15_fill_error
 # atomics to the ordering device, which Spike sees as plain memory
 TESTS_CORE_ONLY += io_atomic io_atomic_sv39 io_atomic_sv48
+# a fetch bus error, which Spike cannot answer
+TESTS_CORE_ONLY += filter_fetch_fault
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
