@@ -495,6 +495,12 @@ When no region register holds the block's upper bits, a free register takes
 them, or else the register not named by the last insertion, and every entry
 that names the replaced register is cleared in the same cycle.
 
+The upper bits of a released block are read from the FTQ through the port
+of the branch records, which is free in every cycle in which no record is
+written. In a cycle with a record, a block with a branch clears every entry
+whose own bits equal the block's lower bits, whatever region register it
+names, and a block without one is not inserted.
+
 Reset clears the filter. ``fence.i`` and ``sfence.vma`` clear it from their
 requests to the I-cache and the MMU until the back end next redirects fetch,
 because after either of them a block address can hold other code. Decode

@@ -184,7 +184,9 @@ module dgf_fetch
   /* verilator lint_on UNUSEDSIGNAL */
 
   // branch records
+  logic record_pending;
   ftq_idx_t pending_ftq;
+  ftq_idx_t entry_read_ftq;
   logic records_full;
   brq_idx_t allocate_index;
   logic train_available;
@@ -444,6 +446,11 @@ module dgf_fetch
     end
   end
 
+  // the released block's upper address bits come from the record port when no record is written,
+  // since a read port of their own would cost more than the filter, and without them the filter
+  // removes by the lower bits alone and inserts nothing
+  assign entry_read_ftq = record_pending ? pending_ftq : release_ftq_q;
+
   dgf_fetch_filter u_filter (
       .clk(clk),
       .rst_n(rst_n),
@@ -453,7 +460,11 @@ module dgf_fetch
                     (release_entry.pc[OFFSET_W-1:0] == '0) &&
                     release_entry.pred_valid && !release_entry.pred_taken),
       .remove(release_valid_q && release_has_branch_q),
-      .update_block(release_entry.pc[TARGET_W-1:OFFSET_W]),
+      .update_block({
+        record_entry.pc[TARGET_W-1:OFFSET_W+FILTER_BLOCK_W],
+        release_entry.pc[OFFSET_W+FILTER_BLOCK_W-1:OFFSET_W]
+      }),
+      .update_whole(!record_pending),
       .clear(fence_request || filter_hold)
   );
 
@@ -669,7 +680,7 @@ module dgf_fetch
       .pred_offset     (predict.pred_offset),
       .pred_target     (prediction_read_target),
       .redirect_entry  (decode_entry),
-      .record_ftq      (pending_ftq),
+      .record_ftq      (entry_read_ftq),
       .record_entry    (record_entry),
       .ftq             (ftq)
   );
@@ -695,6 +706,7 @@ module dgf_fetch
       .record_call       (predict.record_call),
       .record_return     (predict.record_return),
       .record_ftq        (predict.record_ftq),
+      .pending_valid     (record_pending),
       .pending_ftq       (pending_ftq),
       .pending_entry     (record_entry),
       .full              (records_full),

@@ -9,6 +9,7 @@ module dgf_fetch_filter
     input  logic   insert,
     input  logic   remove,
     input  block_t update_block,
+    input  logic   update_whole,
     input  logic   clear
 );
 
@@ -51,12 +52,13 @@ module dgf_fetch_filter
     end
   end
 
-  // an entry matches only through a valid region register, so whole block addresses are compared
+  // an entry matches only through a valid region register, so whole block addresses are compared,
+  // except for a removal without the upper bits, which clears every entry with the lower ones
   always_comb begin
     for (int e = 0; e < FILTER_ENTRIES; e++) begin
       lookup_match[e] = valid[e] && lookup_region_match[entry_regions[e]] &&
           (entry_blocks[e] == lookup_block[FILTER_BLOCK_W-1:0]);
-      update_match[e] = valid[e] && update_region_match[entry_regions[e]] &&
+      update_match[e] = valid[e] && (update_region_match[entry_regions[e]] || !update_whole) &&
           (entry_blocks[e] == update_block[FILTER_BLOCK_W-1:0]);
       on_victim_region[e] = (entry_regions[e] == region_victim);
     end
@@ -76,7 +78,7 @@ module dgf_fetch_filter
     end
   end
 
-  assign write = insert && !remove && !(|update_match);
+  assign write = insert && update_whole && !remove && !(|update_match);
   assign region_allocate = write && !(|update_region_match);
 
   // replacing a region register drops every entry that names it

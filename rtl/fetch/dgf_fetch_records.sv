@@ -13,6 +13,7 @@ module dgf_fetch_records
     input  logic       [DECODE_WIDTH-1:0]                record_call,
     input  logic       [DECODE_WIDTH-1:0]                record_return,
     input  logic       [DECODE_WIDTH-1:0][FTQ_IDX_W-1:0] record_ftq,
+    output logic                                         pending_valid,
     output ftq_idx_t                                     pending_ftq,
     // the block's entry supplies the address and repair state
     /* verilator lint_off UNUSEDSIGNAL */
@@ -101,6 +102,8 @@ module dgf_fetch_records
   // a younger back-end redirect drops the pending record with its group
   assign pending  = pending_lanes != '0;
   assign allocate = pending && !cancel;
+
+  assign pending_valid = pending;
 
   always_comb begin
     allocate_record = '0;
