@@ -42,7 +42,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events wrong_path_walk_fault tlb_pages tlb_thrash interp calls filter_smc
-TESTS_CORE_ONLY += filter_pages filter_fencei_alias
+TESTS_CORE_ONLY += filter_pages filter_fencei_alias filter_mode_switch filter_satp_switch
 TESTS_CORE_ONLY += storeset_train
 TESTS_CORE_ONLY += vm_data_sv39
 TESTS_CORE_ONLY += vm_data_sv48
