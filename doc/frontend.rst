@@ -501,11 +501,14 @@ written. In a cycle with a record, a block with a branch clears every entry
 whose own bits equal the block's lower bits, whatever region register it
 names, and a block without one is not inserted.
 
-Reset clears the filter. ``fence.i`` and ``sfence.vma`` clear it from their
-requests to the I-cache and the MMU until the back end next redirects fetch,
-because after either of them a block address can hold other code. Decode
-still releases blocks fetched before the fence up to that redirect, and none
-of them is inserted.
+Reset clears the filter, and so does every flush from commit, because a
+trap, an interrupt, an xret or a CSR write (satp among them) can change
+translation without ``sfence.vma``, so that a block address holds other
+code. Decode releases no block from the cycle of the flush on, so a clear in
+that cycle is enough. ``fence.i`` and ``sfence.vma`` clear the filter from
+their requests to the I-cache and the MMU until the back end next redirects
+fetch, because decode still releases blocks fetched before the fence up to
+that redirect, and none of them may be inserted.
 
 Decode
 ------

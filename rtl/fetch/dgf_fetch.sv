@@ -465,7 +465,9 @@ module dgf_fetch
         release_entry.pc[OFFSET_W+FILTER_BLOCK_W-1:OFFSET_W]
       }),
       .update_whole(!record_pending),
-      .clear(fence_request || filter_hold)
+      // a commit flush can change translation without sfence.vma (trap, xret, satp write), and
+      // decode releases nothing from its cycle on, so one cycle of clear is enough
+      .clear(fence_request || filter_hold || flush.valid)
   );
 
 
