@@ -411,3 +411,77 @@ with the rule below removed.
        store whose address is unknown.
      - ``dv/tests/cases/directed/lsu_split_pages.S``; split-store model
        (two split stores)
+
+Branch-free filter
+------------------
+
+The filter compares whole block addresses through two region registers,
+reads a released block's upper address bits through the branch-record
+port, and is cleared by ``fence.i``, by ``sfence.vma`` and by the commit
+flush (Branch-free filter, front-end chapter). This design was reviewed in
+the same way, from the requirements, the architecture and the filter's
+section of the front-end chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-23
+     - A 32-bit branch starts in the last halfword of block X and ends in
+       X+1. If decode counted it with X+1, X would be inserted and every
+       later sequential launch of X gated.
+     - high
+     - None needed. Decode reports a block as holding a branch when any
+       of its fetched halfwords could open a control transfer, so X is
+       reported with the branch.
+     - ``filter_last_halfword.S``, ``fetch_straddle.S``;
+       ``a_filter_hides_no_branch`` in every run
+   * - DR-24
+     - A block whose fetch faults shows decode no branch and is inserted.
+       Once the fault is gone (a fill error that succeeds on retry), the
+       block is entered in order and gated although it holds a branch.
+     - medium
+     - None needed. A packet with a fault is reported as holding a branch,
+       so it is never inserted.
+     - ``filter_fetch_fault.S``
+   * - DR-25
+     - Decode releases a block fetched before ``fence.i`` just before the
+       refetch redirects fetch. The redirect ends the hold, and the stale
+       block is inserted into the emptied filter.
+     - medium
+     - None needed. Decode drops every release from the cycle of the
+       back-end redirect on, and a clear wins over an insertion in the
+       same cycle.
+     - ``tb_fetch`` (filter empty from each fence to the next
+       redirect); ``filter_fencei_alias.S``
+   * - DR-26
+     - A branch-free M-mode block at X is inserted. An ``mret`` then
+       enters S-mode, where Sv39 maps X to other code with a branch, and
+       X is reached in order and gated. A ``satp`` write needs no
+       ``sfence.vma`` here either.
+     - medium
+     - The commit flush, which every trap, interrupt, xret and CSR write
+       that can change translation sends to fetch, clears the filter.
+     - ``filter_mode_switch.S``
+   * - DR-27
+     - A loop whose blocks are released in the cycles in which branch
+       records are written never has its branch-free block inserted,
+       because the record port is busy, and a removal in such a cycle
+       clears the entries of both regions with the same low bits.
+     - medium
+     - None. This costs gating only, never correctness (sieve's gated
+       blocks fall from 108 to 36), and is listed in the README's known
+       issues.
+     - Event 14 (``filter_gated``)
+   * - DR-28
+     - ``sfence.vma`` without a refetch leaves the filter empty until the
+       next mispredict or trap.
+     - low
+     - None needed. ``sfence.vma`` ends in a commit flush, which redirects
+       fetch and ends the hold.
+     - ``tb_fetch`` (sfence.vma check); ``sfence_fetch_other_page.S``
