@@ -442,8 +442,7 @@ the chain in every pass. Every sum is checked at the
 end, and each L1 TLB must have launched at least as many misses as a
 32-entry TLB must take for the pages of a pass (events 3 and 5), so a run
 that does not thrash fails. A program that stops retiring fails after the
-testbench's 20,000-cycle limit. The data and combined programs stop in the
-data sweep of their first pass and are listed in ``dv/known_failures.txt``.
+testbench's 20,000-cycle limit.
 
 .. list-table::
    :header-rows: 1
@@ -484,6 +483,18 @@ times, and the test fails when an override of that block invalidates its
 micro-BTB entry or the entry never redirects. The bound checker
 ``dgf_fetch_chk`` asserts in every cycle that no two valid micro-BTB
 entries hold the same tag.
+
+The filter programs run with ``dgf_fetch_chk``'s ``a_filter_hides_no_branch``,
+which fails a run when a block that decode finds a branch in was predicted
+with its arrays gated. ``core_filter_alias`` returns from a routine whose
+block agrees in its low address bits with a branch-free block learned after
+reset, ``core_filter_pages`` calls three code pages 128 KiB apart in turn,
+``core_filter_fencei_alias`` rewrites code and calls it after ``fence.i``,
+``core_filter_fetch_fault`` calls after a bus-error fetch fault, and
+``core_filter_last_halfword`` runs a 32-bit instruction in the last halfword
+of main memory. ``core_filter_mode_switch`` and ``core_filter_satp_switch``
+reach a learned block in order after an ``mret`` into Sv39 or a ``satp``
+write has mapped its address to other code.
 
 Corner cases
 ------------
@@ -553,6 +564,13 @@ Corner cases
 Every corner-case test also compares each retired instruction with the
 reference model.
 
+``core_io_atomic`` runs LR, SC and AMOs to I/O addresses in M-mode with
+bare translation, and ``core_io_atomic_sv39`` and ``core_io_atomic_sv48``
+in S-mode through leaves that map I/O. Each access must take its access
+fault, with ``mtval`` the address and ``mepc`` its own pc, leave its
+destination register and the device unchanged, and send no request on
+AXI. An LR/SC pair to main memory must still succeed in the same mode.
+
 Privilege and CSR changes
 -------------------------
 
@@ -591,6 +609,12 @@ right after a trap, an ``xRET`` or a CSR write. Every one of them except
        physical pages, by the choice of ``satp`` or by its PTE rewritten in
        place and followed by ``sfence.vma``. Every jump to it follows the
        change at once and must run the code behind the new mapping.
+   * - ``core_sfence_fetch_other_page``
+     - Under Sv39, M-mode rewrites the PTE of a code page and S-mode
+       flushes it by ``sfence.vma`` with its address, in the cycle after
+       the ITLB has looked up the calling page. The next call must run the
+       new code. A data page is remapped and flushed the same way, and a
+       load of another page follows it at once.
    * - ``core_fflags_speculative``
      - 400 rounds of FP operations that each raise one flag, skipped on
        unpredictable branches, so that many run on wrong paths. The flags
