@@ -206,7 +206,7 @@ dgf_decode                   22,112    30,416       0     50.9     0     253.3  
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
-dgf_fetch                    29,191         -       -        -   521         -        -         -        -       766    fail
+dgf_fetch                    29,522         -       -        -  2133         -        -         -        -       129    fail
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
 dgf_rob                      33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
@@ -242,7 +242,7 @@ dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7  
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          6    pass
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
-dgf_lsu_load                  4,959    10,514       0     67.5     0     147.8      9.1     817.5     51.9        80          4    pass
+dgf_lsu_load                  4,949    10,518       0     67.5     0     100.5      9.1     793.2     52.2        87          3    pass
 dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
 dgf_lsu_sq                   43,828    54,321       0     46.4     0     127.5      7.8     797.5     55.5       266         43    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
@@ -296,9 +296,12 @@ clean. A trial run with the left and right port pins moved off M4 gave 512
 violations at the same places, so the cause lies at these macros' pins and
 not in the channel's ports.
 
-dgf_fetch, with the 10 um halo and 30% utilization, still stops in the final
-report, with 521 violations after detailed routing against about 2,100
-before. All of them lie at the M4 pin edges of fakeregfile_128x64 macros,
+dgf_fetch, with the 10 um halo and 30% utilization, stops in detailed
+routing with 2,133 violations on the RTL that ships. On the RTL one term
+earlier, without the filter's clear on the commit flush, it finished
+routing with 846 violations at the macro pins and supply nets and stopped in
+the final report, and its routed netlist was proved equal to that RTL. On
+older RTL it ended with 521 violations, all of them at the M4 pin edges of fakeregfile_128x64 macros,
 508 at two of them (281 at the indirect table's macro, 227 at a bimodal
 table macro whose pins face the left edge of the core). The macro placer set
 several macros about 1 um apart, whatever the halo. A trial run with the 20 macros placed by hand

@@ -82,25 +82,25 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 197 of 200 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_loop_rate, core_ubtb_disagree, l2_bandwidth_target) | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 210 of 213 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load, on this tree before the last RTL changes of this release were merged | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.4 over 1,076 mispredicts, and 14.4 over the 351 whose branch had its operands ready at dispatch, on this tree before the last RTL changes of this release were merged | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles), on this tree before the last RTL changes of this release were merged; the loop's closing branch takes the rest | 4 | `make measure` |
 | Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, on this tree before the last RTL changes of this release were merged | at most 3, the bound of the three ALU pipes | `make measure` |
-| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop (2.21 before settled records skipped their training read), and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles, against 22,054 before). Traced on the core, the one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, so core_ubtb_loop_rate still fails. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate) |
+| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop, and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles), both on this tree before the last RTL changes of this release were merged. On the core the one-block loop takes 1,008 cycles for 1,000 rounds in core_ubtb_loop_rate and 993 in core_ubtb_loop_counts, and the loop of two blocks 2,001 for 1,000 rounds, each the difference of a long and a short run. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate, core_ubtb_loop_counts) |
 | Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.35 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls), on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 499,728 (156 macros), 272 under the limit; 502,108 in the run before, on RTL that differed only in the polarity of dgf_issue's EX registers | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -305.8 ps with ideal wires (-303.3 ps in the run before) | 0 or more at 2.5 ns | `make synth` |
-| Formal proofs | 13 of 13 pass | all | `make formal` |
+| Core cells after synthesis, SRAM macros excluded | 501,003 (156 macros), 1,003 over the limit (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -431.9 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch; dgf_fetch fails with 521 router DRC violations at its macros' pins. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 127.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL; dgf_fetch has no routed netlist, and the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch fails at its macros' pins: on the RTL that ships the router stops in detailed routing with 2,133 violations, and on the RTL one term earlier (without the filter's clear on the commit flush) it finished routing with 846. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load (with the LR fault on I/O), dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 100.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's and dgf_lsu's on the RTL that ships, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL, and dgf_fetch's on the RTL one term earlier (the RTL that ships has no routed netlist of dgf_fetch, because its layout stopped in detailed routing); the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -128,7 +128,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
-| dgf_fetch | 29,630 | 20 | 30,000 | 79.1 |
+| dgf_fetch | 29,522 | 20 | 30,000 | 23.7 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
 | dgf_decode | 22,112 | 0 | 22,000 | 26.8 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
@@ -136,7 +136,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
 | dgf_intex | 37,048 | 0 | 40,000 | -143.0 |
 | dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
-| dgf_lsu | 95,783 | 6 | 45,000 | -0.7 |
+| dgf_lsu | 96,068 | 6 | 45,000 | -68.6 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
@@ -146,18 +146,16 @@ The ten worst failing path groups of the whole core in its last run, on the RTL 
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_dcache.miss.state` | -305.8 | 30 |
-| `u_dcache.prefetch.useful_count` | -286.6 | 5 |
-| `u_intex.u_div.sum_q` | -260.9 | 68 |
-| `u_dcache.head.ptw_wait_mshr` | -246.9 | 8 |
-| `u_dcache.drain.failed` | -225.1 | 1 |
-| `u_dcache.head.head_wait_mshr` | -209.1 | 4 |
-| `u_dcache.prefetch.train_stride_q` | -206.1 | 1 |
-| `u_dcache.prefetch.train_valid_q` | -206.1 | 1 |
-| `u_dcache.head.ptw_waiting` | -204.0 | 2 |
-| `u_issue.g_queue.u_queue.free` | -202.9 | 3 |
-
-In the run before, on RTL that differed only in the polarity of dgf_issue's EX registers, no D-cache group was among the ten worst, which were the FP divider (-303.3 ps), the integer multiplier's first product register (-284.9), the issue read stage, decode's output and redirect link, fp1's add stage, rename's ready scoreboard and the issue queues' source state.
+| `u_issue.g_queue.u_queue.free` | -431.9 | 4 |
+| `u_issue.g_queue.u_queue.swap_q` | -422.4 | 1 |
+| `u_fpu.u_fma.s4_sum_q` | -342.9 | 165 |
+| `u_fpu.u_fp1.u_div.sum_q` | -231.8 | 58 |
+| `u_fpu.u_fma.s4_sign_q` | -212.8 | 1 |
+| `u_decode.out_ops` | -206.6 | 573 |
+| `u_decode.out_offset` | -194.3 | 8 |
+| `u_fpu.u_fp1.u_div.carry_q` | -187.0 | 57 |
+| `u_mmu.u_l2tlb.valid` | -174.5 | 512 |
+| `u_fpu.u_fp1.rnd_q` | -160.4 | 52 |
 
 ## Known issues
 
@@ -172,12 +170,16 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
   - list (1.28): 59.3% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
   - sieve (1.63): 32.4% empty, then 13.6% waiting for the branch record queue and 11.3% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while the loop of one fetch block runs at about two cycles a round (inferred from the micro-BTB's loop rate below).
   - matmul (2.67): 13.5% empty after a redirect, 10.7% empty and 8.8% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
-- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. A trace of the one-block loop showed that every round's branch record took a predictor array read from lookup and that a record could be read only every other cycle, so the loop ran two cycles a round with the record queue full. Records of a settled exit (`doc/frontend.rst`, Arrays and history) now skip the array read, and records leave the queue once read, so the loop launches a block a cycle once it is going. The rest is the first rounds of each run, which mispredict in the direction predictor. A hand-run program that counts event 1 saw 6 mispredicts in a run of 400 rounds and 7 in a run of 1,200, the exit included. The count differs between runs, so core_ubtb_loop_rate's difference of a long and a short run is 982 cycles for 1,000 rounds, outside its range of 1,000 to 1,016, and the test still fails. Its loop of two blocks, run by hand in a copy of the program without the first three checks, takes 2,005 cycles for 1,000 rounds, within its range of 2,000 to 2,016. matmul's warm pass changed little (21,984 cycles against 22,054). Its slot events show no slot lost to the record queue any more (36.9% before the merge), and the rest goes to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions, 11.8% of the slots empty after a redirect and 12.3% otherwise empty). core_ubtb_disagree fails on its ring of 24 single-jump blocks, 509 cycles for 480 blocks against at most 504 (526 before), where the long run sees 15 more overrides by P2 than the short one. Both tests are listed in `dv/known_failures.txt`.
+- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`), both on this tree before the last RTL changes of this release were merged. This is the second attempt at these figures. The one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, whose count differs between runs and with where the code lies: the difference of a long and a short run of 1,000 rounds is 1,008 cycles in core_ubtb_loop_rate, within its range of 1,000 to 1,016, and 993 for the same loop after the same warm-up in core_ubtb_loop_counts, which does not check it. The loop of two blocks takes 2,001 cycles for 1,000 rounds in core_ubtb_loop_counts, within its range of 2,000 to 2,016. matmul loses the rest to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions). core_ubtb_disagree fails its CHECK 14 on its ring of 24 single-jump blocks, 508 cycles for 480 blocks against at most 504, where the long run sees 15 more overrides by P2 than the short one. core_ubtb_false_taken fails its CHECK 17: once its branch is no longer taken, the long run of its loop sees 20 fewer overrides by P2 than the short one, against at most 16 either way, while its checks 15, 16 and 18 pass (the loop runs as fast as a fresh copy of it). Both tests are listed in `dv/known_failures.txt`, each for that check alone.
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 499,728 cells against the limit of 500,000 in the last whole-core run (`make synth`), 272 under it, and was 502,108 in the run before, on RTL that differed only in the polarity of dgf_issue's EX registers. Whole-core runs on nearly the same RTL have differed by several thousand cells in this release, so the margin lies within that spread. This tree added the micro-BTB (about 6,100 cells in dgf_fetch), the L2 fill buffer's answer registers (about 4,100), the third fetch-buffer packet and the slot events (about 3,200 together) and the settled branch records (439 in dgf_fetch alone). The load queue's replay payload in two register-file macros took 10,671 cells out of dgf_lsu alone. dgf_issue's queue and read-port changes took 1,907 out of dgf_issue alone while its EX registers were held inverted (156,110 cells, +156.8 ps), but the whole core grew with the inverted registers, so they were given up, and dgf_issue alone is now 159,044 cells with -28.8 ps. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (95,783 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 305.8 ps in the last run and 303.3 ps in the one before, against 309.4 ps at the start of this release's second round of timing fixes. That round took out the L2 bank macros' inputs (-222.2 ps at 768 end points, now fed from each bank's own registers), decode's fetch-buffer flags (-206.8 ps, now instruction starts are marked as a packet enters the buffer), the paths from rename through dispatch into the issue queues' source state, and the D-cache's miss registers in dgf_dcache alone (-68.5 ps to +47.4). Still failing in the last two runs: the radix-16 dividers' iterations (integer -260.9 ps, FP -303.3); the paths from the load pipe's DC1 register into the D-cache's miss, prefetch and head registers (-305.8 ps in the last run, none among the ten worst in the run before); the integer multiplier's first product register (-284.9); dgf_issue's read stage (-234.8) and its queues' free and source state (-202.9 and -155.6, from the load queue's head through dispatch's fit check); decode's output and redirect link (-216.8 and -172.1); fp1's add stage (-201.7); and rename's ready scoreboard (-183.4). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 143.0 ps (its write-back register and the divider's result), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 0.7 ps (the replay announce, from the load queue's head pointer through the oldest-open and replay picks; reworks of that pick ended between -198 and -55 ps and were not kept), although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
+- The core is 501,003 cells against the limit of 500,000 (`make synth`), 1,003 over it, and is listed here as missed. Whole-core runs on RTL that differs by a few cells differ by up to about 3,500 cells: the RTL that ships without the filter's clear on the commit flush, one more term on one clear input, gave 499,384, and two runs on intermediate RTL of this release gave 501,907 and 502,929. The margin of earlier runs therefore lay within that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,068 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 431.9 ps in the last run. The worst groups (table above) are the issue queues' free entries and age swap (-431.9 and -422.4 ps), the FMA's fourth stage (-342.9), the FP divider's iteration (-231.8), decode's output registers (-206.6), the L2 TLB's valid bits (-174.5) and fp1's rounding register (-160.4). Which groups lead changes from run to run on nearly the same RTL: the run without the filter's clear on the commit flush missed by 418.2 ps, led by the ROB's event and done registers (-418.2 and -325.1). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 143.0 ps (its write-back register and the divider's result), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 68.6 ps (the store-address pipe's register `u_sta.sa1`, from the store queue's head ROB id), although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
+- The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
+- The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
+- The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
+- The commit monitor cannot see an eviction of a reserved line, which happens inside the core, so it accepts every failed SC that commits 128 or more cycles after its LR. Inside those 128 cycles it accepts a failed SC only after a trap, an interrupt or another SC.
 - The L2 fill buffer differs from the architecture plan in three ways, stated in the memory chapter: a fill is answered to the L1 as a whole line two cycles after its last beat (or about five cycles later from the buffer), not beat by beat, because the L1 interface carries whole lines; a request for a line whose fill is still buffered waits for its MSHR instead of being answered from the buffer; and the buffer holds a place for every beat of every MSHR, so it is never full and RREADY is never held low for room.
 - The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
@@ -187,8 +189,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` fails on dgf_fetch, whose 20 fakeregfile_128x64 macros leave 521 router DRC violations at their M4 pin edges with a 10 um halo and 30% utilization (about 2,100 before); a hand placement of the macros in back-to-back pairs facing 16 um channels gave 1,526 and was not kept. dgf_lsu_storeset fails the same way with 510. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,651 to 49,942), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_decode, dgf_intex and dgf_fpu were laid out again on this tree's RTL, with the start marks and the fusion fit test, the ALU timing changes and the FP rounding and FP add timing changes, and pass (`make pnr`), and their routed netlists are proved (`make equiv EQ_ROUTED=1`). Of the parts of dgf_issue and dgf_lsu, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq were laid out on this tree's RTL and pass, and dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
-- `make equiv` has not proved the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
+- `make pnr` fails on dgf_fetch at the pins of its 20 fakeregfile_128x64 macros, with a 10 um halo and 30% utilization. On the RTL that ships the router stops in detailed routing with 2,133 violations. On the RTL one term earlier, without the filter's clear on the commit flush, it finished routing with 846 and stopped in the final report. A hand placement of the macros in back-to-back pairs facing 16 um channels gave 1,526 on older RTL and was not kept. dgf_lsu_storeset fails the same way with 510. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,651 to 49,942), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_decode, dgf_intex and dgf_fpu were laid out again on this tree's RTL, with the start marks and the fusion fit test, the ALU timing changes and the FP rounding and FP add timing changes, and pass (`make pnr`), and their routed netlists are proved (`make equiv EQ_ROUTED=1`). Of the parts of dgf_issue and dgf_lsu, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq were laid out on this tree's RTL and pass, and dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
+- `make equiv` has not proved the routed netlists of dgf_fetch on the RTL that ships, dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace, and runs one program (ecall).
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
