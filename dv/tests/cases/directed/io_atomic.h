@@ -5,7 +5,8 @@
  *
  * LR to I/O takes a load access fault, and SC and AMOs take a store/AMO
  * access fault, with the access address in mtval and the destination left
- * alone. One page is unmapped I/O and the other is the ordering device,
+ * alone. A misaligned one takes the address-misaligned exception of its type
+ * instead. One page is unmapped I/O and the other is the ordering device,
  * which answers. The testbench fails a line transfer outside main memory
  * and an uncached read whose data no load retires, so either request is
  * caught.
@@ -128,15 +129,26 @@ main:
   IO_ATOMIC 11, CAUSE_STORE_ACCESS, IO_DEVICE + 4, "amomaxu.w a3, a4, (s2)"
   EXPECT a3, SENTINEL + 3
 
+  /* misaligned, which goes ahead of the i/o check */
+  IO_ATOMIC 12, CAUSE_MISALIGNED_LOAD, IO_DEVICE + 4, "lr.d a0, (s2)"
+  IO_ATOMIC 13, CAUSE_MISALIGNED_LOAD, IO_LOW + 2, "lr.w a0, (s2)"
+  IO_ATOMIC 14, CAUSE_MISALIGNED_STORE, IO_DEVICE + 2, "sc.w a2, a4, (s2)"
+  IO_ATOMIC 15, CAUSE_MISALIGNED_STORE, IO_LOW + 4, "sc.d a2, a4, (s2)", "lr.d a1, (s3)"
+  IO_ATOMIC 16, CAUSE_MISALIGNED_STORE, IO_DEVICE + 4, "amoadd.d a3, a4, (s2)"
+  IO_ATOMIC 17, CAUSE_MISALIGNED_STORE, IO_DEVICE + 2, "amoswap.w a3, a4, (s2)"
+  EXPECT a0, SENTINEL
+  EXPECT a2, SENTINEL + 2
+  EXPECT a3, SENTINEL + 3
+
   /* the device was neither read into a register nor written */
-  CHECK 12
+  CHECK 18
   ld t0, 0(s0)
   bne t0, s1, dgf_fail
   ld t0, 8(s0)
   bne t0, s1, dgf_fail
 
   /* lr and sc to main memory still pair up in the same mode */
-  CHECK 13
+  CHECK 19
   la s3, reserved
   li t0, SENTINEL
   sd t0, 0(s3)
