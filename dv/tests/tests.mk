@@ -18,6 +18,8 @@ TESTS_CFLAGS := $(TESTS_ARCH) -O2 -g -static -nostdlib -nostartfiles \
   -Wall -Wextra -Werror -I$(TESTS_CASES)
 TESTS_LDFLAGS := -T $(TESTS_CASES)/link.ld -Wl,--no-warn-rwx-segments
 TESTS_COMMON := $(TESTS_CASES)/crt0.S $(TESTS_CASES)/dgf_test.h $(TESTS_CASES)/link.ld
+# a program rebuilds when any shared header of its folder changes
+TESTS_DIRECTED_HEADERS := $(wildcard $(TESTS_CASES)/directed/*.h)
 
 KERNELS := $(basename $(notdir $(wildcard $(TESTS_CASES)/kernels/*.c)))
 DIRECTED := $(basename $(notdir $(wildcard $(TESTS_CASES)/directed/*.S $(TESTS_CASES)/directed/*.c)))
@@ -95,10 +97,10 @@ tests: $(TESTS_OUTPUTS)
 $(TESTS_BUILD)/%.elf: $(TESTS_CASES)/kernels/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
-$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.S $(TESTS_COMMON) | $(TESTS_BUILD)
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.S $(TESTS_COMMON) $(TESTS_DIRECTED_HEADERS) | $(TESTS_BUILD)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
-$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.c $(TESTS_COMMON) | $(TESTS_BUILD)
+$(TESTS_BUILD)/%.elf: $(TESTS_CASES)/directed/%.c $(TESTS_COMMON) $(TESTS_DIRECTED_HEADERS) | $(TESTS_BUILD)
 	$(RISCV_CC) $(TESTS_CFLAGS) $(TESTS_LDFLAGS) -o $@ $(TESTS_CASES)/crt0.S $<
 
 # programs that only make measure runs, too long for the test suite
