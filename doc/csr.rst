@@ -90,8 +90,8 @@ Machine trap setup and handling
    * - ``mcounteren``
      - 306
      - 0
-     - Bits 31:0 are writable. Bits 0 to 8 (CY, TM, IR, HPM3 to HPM8)
-       take effect, the others only read back.
+     - Bits 31:0 are writable, and bit n enables reads of counter n
+       below M-mode.
    * - ``menvcfg``
      - 30A
      - 2000_0000_0000_0000
@@ -104,7 +104,8 @@ Machine trap setup and handling
    * - ``mcountinhibit``
      - 320
      - 0
-     - Bits 0 and 2 to 8 are writable. Bit 1 reads 0.
+     - Bits 0 and 2 to 8 are writable. Bit 1 reads 0. The writing
+       instruction is counted under the new value.
    * - ``mscratch``
      - 340
      - 0
@@ -122,8 +123,11 @@ Machine trap setup and handling
    * - ``mtval``
      - 343
      - 0
-     - Fully writable. See the interface chapter for the value written by
-       a trap.
+     - Fully writable. A trap writes the faulting address for an address
+       or access fault (see the interface chapter), the instruction for an
+       illegal instruction (a compressed one in bits 15:0, zero above), the
+       pc for a breakpoint, and 0 for an environment call or an
+       interrupt.
    * - ``mip``
      - 344
      - 0
@@ -372,8 +376,9 @@ Counters
 
 Below M-mode, a read of counter n raises an illegal-instruction exception
 unless bit n is set in ``mcounteren``, and in U-mode also in
-``scounteren``. Counter reads and ``time`` reads are nondeterministic for
-the reference model, which takes their values from the core.
+``scounteren``. Reads of ``cycle``, ``time``, ``hpmcounter3`` to
+``hpmcounter8`` and their machine views are nondeterministic for the
+reference model, which takes their values from the core.
 
 .. list-table::
    :header-rows: 1
@@ -586,6 +591,15 @@ is clear. When a D-cache error and an L2 error arrive in the same cycle,
 the D-cache error is recorded and OVERFLOW is set. Any software write
 clears VALID and stores the written KIND, OVERFLOW and ADDR fields, so
 writing 0 clears the whole record. Bits 58:40 read 0.
+
+VALID is set two cycles after the core accepts a failing write response
+(kinds 1 and 2). For kind 3 it is set at least 12 cycles after the last
+read beat of the fill. The L2 reports that failed fill to the D-cache only
+in a cycle that no other fill answer to the D-cache takes, so this delay
+grows with the misses in flight and has no fixed bound. An instruction that
+writes ``mbuserr`` reads it four cycles before the write takes effect, and
+an error that reaches the register in those cycles is overwritten by the
+write and leaves no trace.
 
 While VALID is set the bus-error interrupt (``mip`` bit 16) is pending.
 It is enabled by ``mie`` bit 16, taken in M-mode with ``mcause`` =

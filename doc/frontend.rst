@@ -399,10 +399,11 @@ with the tagged tables like any other.
      - The branch record's history, with the branch's own bits shifted in
        when it was taken.
    * - Flush from commit
-     - The history after the youngest branch record that has trained the
-       predictor. Records train in order a few cycles after commit, and
-       taken jumps that carry no record are not counted, so this history
-       can differ from the one a sequential run would have.
+     - The history after the youngest branch record that has been read
+       for training. A record that has committed but is still queued at
+       the flush is left out (see the bound below), and taken jumps that
+       carry no record are not counted, so this history can differ from
+       the one a sequential run would have.
    * - Decode redirect
      - The block's history from the FTQ, with the jump's bits shifted in
        when it is taken.
@@ -433,6 +434,14 @@ but it does not enter the training stage and takes no array read, and the
 next record can be read in the following cycle. A record leaves the queue
 in the cycle after it is read, settled or not, because the training stage
 then holds all that it needs.
+
+Records are read in order, from the cycle after their last instruction
+commits. A settled record can be read in the cycle after the record ahead
+of it and any other record two to five cycles after it, and every cycle of
+a redirect in between adds up to two cycles. With n committed records
+ahead of it (at most 31), a record is therefore read at most 5n + 5 cycles
+after its commit plus twice the redirect cycles, and it writes the arrays
+at most four cycles after its read.
 
 The mark is taken at prediction, the length of the pipeline before the
 record trains. A record can therefore skip an update that an
@@ -781,11 +790,12 @@ P2, also for blocks on a wrong path. Event 28 counts a micro-BTB hit in a
 cycle in which it selects P0's address, whether or not P0 launches a block
 in that cycle. Event 29 counts an override by P2 of any of the four kinds
 above. A loop of one block that runs from the micro-BTB counts event 28
-once a round and event 29 never. A committed jalr or return is counted when
-its branch record trains the predictor, which happens in order a few cycles
-after commit, and it counts as a hit when it was not mispredicted at
-resolution. A gated block is counted when it passes from P1 to P2. The
-redirect stall is counted from the cycle of a back-end redirect up to the
+once a round and event 29 never. A committed jalr or return is counted in
+the cycle after its branch record is read for training, at most 5n + 6
+cycles after its commit with n records ahead of it plus twice the redirect
+cycles (see `Arrays and history`_), and it counts as a hit when it was not
+mispredicted at resolution. A gated block is counted when it passes from P1
+to P2. The redirect stall is counted from the cycle of a back-end redirect up to the
 cycle in which decode takes the first packet of the new path, which decode
 signals to fetch with ``read_valid`` on the prediction interface.
 

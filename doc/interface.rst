@@ -155,8 +155,8 @@ in bits.
      - Value of ``mhartid``.
 
 ``reset_vector`` and ``hart_id`` must be stable while ``rst_n`` is low and
-for as long as the core runs. ``reset_vector`` is sampled in the last cycle
-of reset.
+for as long as the core runs. ``reset_vector`` is read when fetch starts
+after the predictor's reset walk.
 
 The core has the following parameters. The testbench uses the defaults.
 
@@ -167,10 +167,10 @@ The core has the following parameters. The testbench uses the defaults.
    * - Parameter
      - Default
      - Meaning
-   * - ``MAIN_BASE``
+   * - ``MAIN0_BASE``
      - ``0x8000_0000``
      - Base of main-memory range 0.
-   * - ``MAIN_SIZE``
+   * - ``MAIN0_SIZE``
      - ``0x1000_0000``
      - Size of range 0 (256 MiB).
    * - ``MAIN1_BASE``
@@ -179,6 +179,10 @@ The core has the following parameters. The testbench uses the defaults.
    * - ``MAIN1_SIZE``
      - 0
      - Size of range 1. Zero disables the range.
+   * - ``L2_SETS``
+     - 1,024
+     - Sets of the L2, a power of two. 1,024 gives 512 KiB, and 256 gives
+       the 128 KiB L2 that ``make pnr`` lays out.
 
 Base and size of each range must be multiples of 4 KiB, and the ranges
 must lie below 2\ :sup:`40` and must not overlap.
@@ -193,15 +197,16 @@ share the reset, so no AXI transfer survives a reset on either side. While
 drives ``axi_awvalid``, ``axi_wvalid``, ``axi_arvalid``, ``axi_rready`` and
 ``axi_bready`` low.
 
-After ``rst_n`` rises the core clears the valid bits of its caches and TLBs
-in reset walks. The walks take at most 1,100 cycles, the longest being the
-L2 tag walk of 1,024 sets. Until they end the core still drives every valid
-and ready output low, so no port accepts a transfer, and it starts no
-fetch. The first AXI transfer after reset is the line fill (read, ID 0 to
-15, ``arlen`` 3) of the line holding ``reset_vector``. Execution starts in
+After ``rst_n`` rises the core clears its predictor tables and the valid
+bits of its caches and TLBs in reset walks. The L2's tag walk takes
+``L2_SETS`` cycles and the front end's predictor walk 512, and the others
+are shorter. ``axi_rready`` and ``axi_bready`` rise when the L2's tag walk
+ends. Fetch starts when the predictor walk ends. The first AXI transfer
+after reset is the line fill (read, ID 0 to 15, ``arlen`` 3) of the line
+holding ``reset_vector``, sent once every walk has ended, at most 1,100
+cycles after reset for ``L2_SETS`` up to 1,024. Execution starts in
 M-mode with bare translation at ``reset_vector``. Arrays that are not
-walked (predictor tables, cache data) may hold anything, which affects only
-timing.
+walked (cache data) may hold anything, which affects only timing.
 
 A reset asserted in the middle of traffic abandons every outstanding
 transfer. Because ``rst_n`` also resets the interconnect and the slave, no
@@ -239,7 +244,7 @@ sends no request.
    * - Speculative access
      - yes
      - never
-   * - Alignment
+   * - Alignment of loads and stores
      - any, split by the core
      - natural only, else access fault
    * - Access sizes
@@ -247,7 +252,7 @@ sends no request.
      - 1, 2, 4 and 8 bytes
    * - LR, SC and AMOs
      - yes
-     - no, access fault
+     - no, access fault when aligned
    * - Page-table walks
      - yes
      - no, access fault
@@ -257,11 +262,12 @@ sends no request.
 
 A fetch from an I/O address sends no request. The fetched block carries an
 instruction access fault, which is taken only if the instruction reaches
-commit, so a wrong-path fetch never reads a device. A misaligned I/O access
-takes a load or store/AMO access fault, not an address-misaligned
-exception. An LR to I/O takes a load access fault and an SC or AMO to I/O
-takes a store/AMO access fault. A superpage that a main-memory range does
-not cover uniformly is filled into the TLBs as 4 KiB pieces, as for PMP.
+commit, so a wrong-path fetch never reads a device. A misaligned I/O load
+or store takes a load or store/AMO access fault, not an address-misaligned
+exception. An aligned LR to I/O takes a load access fault and an aligned SC
+or AMO to I/O a store/AMO access fault. A superpage that a main-memory
+range does not cover uniformly is filled into the TLBs as 4 KiB pieces, as
+for PMP.
 
 The testbench places these devices in the I/O region. They are part of the
 test environment, not of the core.
@@ -474,7 +480,8 @@ starts at 2\ :sup:`40` takes an access fault with ``xtval`` =
 ``0x0000_0100_0000_0000``. An access that wraps from the top of the
 address space into page 0 is legal. A misaligned LR takes a load
 address-misaligned exception and a misaligned SC or AMO a store/AMO
-address-misaligned exception.
+address-misaligned exception, in every region and before any access or
+page fault.
 
 Retire monitor
 --------------
@@ -581,10 +588,14 @@ or resource, or states that the order is free.
        still in the store queue may or may not be seen. Software must use
        ``sfence.vma`` after changing a PTE.
    * - An LR/SC reservation and an interrupt or an eviction
-     - The reservation is cleared by SC, by every trap and interrupt and
-       by eviction of the line. The SC then fails (rd = 1, no write, no
-       store reported). The reserved line is held from eviction for 128
-       cycles after the LR commits, so a constrained LR/SC loop succeeds.
+     - The reservation covers the 64-byte line of the LR, and an SC of
+       either size to any address in that line can use it. It is cleared
+       only by an SC, a trap or interrupt, a later LR and eviction of the
+       line. An SC without a reservation fails (rd = 1, no write, no store
+       reported). An SC checks its address (range, translation, PMP and
+       I/O) before its reservation, so an SC that would fault traps even
+       without one. The reserved line is held from eviction for 128 cycles
+       after the LR commits, so a constrained LR/SC loop succeeds.
    * - A misaligned store crossing into a page without permission
      - The whole store faults and no byte is written, on either page. See
        `Addresses and exception values`_.

@@ -164,9 +164,9 @@ A load or store to main memory that crosses a doubleword is split into two
 halves, the lower doubleword (LO) and the upper one (HI). Both halves run in
 the LD or ST pipe as soon as they are ready, whether the access crosses a
 line or a page, and neither waits for the ROB head except to set a D bit.
-An access inside one doubleword is not split. A misaligned access to an I/O
-region takes an access fault, and so does a split access with either half
-in an I/O region.
+An access inside one doubleword is not split. A misaligned load or store to
+an I/O region takes an access fault, and so does a split access with either
+half in an I/O region.
 
 Address of the upper half
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1011,7 +1011,7 @@ is in the banks, so the fill needs no lookup of its own.
 Each beat of a line fill is written, as it arrives, into the fill
 buffer's store, which has one place for every beat of every L2 MSHR (64
 beats of 16 bytes in a two-port register file). The store never runs out
-of room, so RREADY depends only on the reset walk and on the holding
+of room, so RREADY depends only on the L2's tag walk and on the holding
 register of an uncached beat, and read data may interleave across IDs
 without limit. An error on any beat marks the fill as failed. A failed
 fill goes through the pipe, which clears its tag and answers the

@@ -566,10 +566,11 @@ reference model.
 
 ``core_io_atomic`` runs LR, SC and AMOs to I/O addresses in M-mode with
 bare translation, and ``core_io_atomic_sv39`` and ``core_io_atomic_sv48``
-in S-mode through leaves that map I/O. Each access must take its access
-fault, with ``mtval`` the address and ``mepc`` its own pc, leave its
-destination register and the device unchanged, and send no request on
-AXI. An LR/SC pair to main memory must still succeed in the same mode.
+in S-mode through leaves that map I/O. Each aligned access must take its
+access fault and each misaligned one its address-misaligned exception,
+with ``mtval`` the address and ``mepc`` its own pc, leave its destination
+register and the device unchanged, and send no request on AXI. An LR/SC
+pair to main memory must still succeed in the same mode.
 
 Privilege and CSR changes
 -------------------------
