@@ -85,6 +85,8 @@ TESTS_CORE_ONLY += dr15_fill_error
 TESTS_CORE_ONLY += io_atomic io_atomic_sv39 io_atomic_sv48
 # a fetch bus error, which Spike cannot answer
 TESTS_CORE_ONLY += filter_fetch_fault
+# the timer spins on atomics until the handler releases them
+TESTS_CORE_ONLY += irq_atomic_spin
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
