@@ -87,6 +87,8 @@ TESTS_CORE_ONLY += io_atomic io_atomic_sv39 io_atomic_sv48
 TESTS_CORE_ONLY += filter_fetch_fault
 # the timer spins on atomics until the handler releases them
 TESTS_CORE_ONLY += irq_atomic_spin
+# drives seip through the interrupt control register
+TESTS_CORE_ONLY += seip_rmw
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
