@@ -89,6 +89,8 @@ TESTS_CORE_ONLY += filter_fetch_fault
 TESTS_CORE_ONLY += irq_atomic_spin
 # drives seip through the interrupt control register
 TESTS_CORE_ONLY += seip_rmw
+# the timer sweep needs the timer registers and a slow memory range
+TESTS_CORE_ONLY += irq_side_effect_sweep
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))

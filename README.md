@@ -185,6 +185,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - core_irq_atomic_spin fails (listed in `dv/known_failures.txt`): a loop that spins on `amoor.w`, on `lr.w` with `sc.w` or on `amoswap.w.aq` never takes the timer interrupt that would release it, in M-mode and in S-mode, and runs into the cycle limit. A loop on `lr.w` alone is released within the bound.
 - core_irq_after_csr_write fails its CHECK 133 (listed in `dv/known_failures.txt`): when a CSR write makes an interrupt pending and enabled and the next macro-op is an AMO, an SC or an LR, that instruction retires first and `xepc` points after it. This holds for all six writes tested (`mstatus`, `mip`, `mie`, `sstatus`, `sie`, `sip`). With `addi`, a load, a store, an I/O load or a fused `lui`/`addi` pair next, the interrupt is taken first as required.
 - core_seip_rmw fails its CHECK 3 (listed in `dv/known_failures.txt`): CSRRS and CSRRC on `mip` take the `seip` input into the read-modify-write, so a set or clear of SSIP while `seip` is high leaves the software SEIP bit set after the input drops. The reference model does the same, so the commit monitor does not see it.
+- core_irq_side_effect_sweep fails its CHECK 3 (listed in `dv/known_failures.txt`): a timer interrupt that is pending before or while an `amoadd.d` is in flight is taken only after the AMO and the next three instructions retire together, so `mepc` points three instructions past the AMO instead of at it or right after it. The AMO itself writes exactly once.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, and its progress runs have no store-set predictor. It keeps each D bit as one flag of the store and PTEs have no values in it, so a PTE changed in memory is covered only as a fault found by the reread of the upper PTE at the head, and in its data runs the D-bit steps at the head run as one event.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
