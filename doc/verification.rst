@@ -628,6 +628,47 @@ right after a trap, an ``xRET`` or a CSR write. Every one of them except
        and ``cycle`` and ``instret`` read the machine counters. Spike keeps
        ``mcountinhibit`` at zero, so it runs on the core only.
 
+Interrupts at the head
+----------------------
+
+These programs check when an interrupt is taken against an atomic, an
+uncached access or a CSR write at the head. Only
+``core_irq_after_csr_write`` also runs on Spike, because the others need
+the timer or the interrupt control register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``core_irq_atomic_spin``
+     - Loops that spin on ``amoor.w``, on ``lr.w``, on ``lr.w`` with
+       ``sc.w`` and on an ``amoswap.w.aq`` lock until the timer handler
+       releases them, in M-mode and, through SSIP raised by the timer
+       handler, in S-mode. Each trap must land inside the loop within 2,000
+       cycles of the compare time.
+   * - ``core_irq_after_csr_write``
+     - A write of ``mstatus``, ``mip`` or ``mie`` in M-mode, or of
+       ``sstatus``, ``sie`` or ``sip`` in S-mode with SSIP delegated, makes
+       SSIP pending and enabled. The next macro-op (``addi``, a load, a
+       store, ``amoadd.d``, ``sc.d`` with and without a reservation,
+       ``lr.d``, an I/O load or a fused ``lui``/``addi`` pair) must trap
+       with its own pc in ``xepc``, leave memory alone until the return and
+       then take effect once. WFI is not tested, because it may retire
+       first.
+   * - ``core_irq_side_effect_sweep``
+     - The timer sweeps across an ``amoadd.d`` to a line in a slow memory
+       range, so the interrupt is pending before the AMO commits, and
+       ``mepc`` must be the AMO (not yet written) or the next instruction
+       (written once). It then sweeps across an LR/SC, where the word at
+       the trap must agree with ``mepc`` and an interrupt between the two
+       must fail the SC.
+   * - ``core_seip_rmw``
+     - With ``seip`` high and SEIE clear, ``csrrs``, ``csrrc`` and
+       ``csrrw`` on ``mip`` read SEIP as the input ORed with the software
+       bit, and once the input drops SEIP reads only what software wrote.
+
 Netlist checks
 --------------
 
