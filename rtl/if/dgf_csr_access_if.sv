@@ -9,6 +9,7 @@ interface dgf_csr_access_if;
   logic           read_write_intent;
   xlen_t          read_data;
   logic           read_illegal;
+  logic           read_seip_external;
 
   logic           write_valid;
   rob_id_t        write_rob;
@@ -20,6 +21,7 @@ interface dgf_csr_access_if;
       output read_write_intent,
       input read_data,
       input read_illegal,
+      input read_seip_external,
       output write_valid,
       output write_rob,
       output write_data
@@ -30,6 +32,7 @@ interface dgf_csr_access_if;
       input read_write_intent,
       output read_data,
       output read_illegal,
+      output read_seip_external,
       input write_valid,
       input write_rob,
       input write_data

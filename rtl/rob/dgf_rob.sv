@@ -319,6 +319,7 @@ module dgf_rob
       .read_write_intent  (csr_access.read_write_intent),
       .read_data          (csr_access.read_data),
       .read_illegal       (csr_access.read_illegal),
+      .read_seip_external (csr_access.read_seip_external),
       .trace_addr         (trace_addr),
       .trace_value        (trace_value),
       .write_valid        (csr_write_valid),

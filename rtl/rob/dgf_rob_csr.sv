@@ -27,6 +27,7 @@ module dgf_rob_csr
     input  logic         read_write_intent,
     output xlen_t        read_data,
     output logic         read_illegal,
+    output logic         read_seip_external,
 
     // value after a write, for the trace
     input  logic  [11:0] trace_addr,
@@ -271,9 +272,11 @@ module dgf_rob_csr
     end
   end
 
+  // the answer, and whether mip bit 9 is the seip line alone
   always_ff @(posedge clk) begin
-    read_data    <= lookup_value;
-    read_illegal <= access_illegal;
+    read_data          <= lookup_value;
+    read_illegal       <= access_illegal;
+    read_seip_external <= (lookup_addr == CSR_MIP) && seip && !mip_soft[IRQ_S_EXT];
   end
 
   // trap and xret targets
