@@ -943,9 +943,19 @@ module tb_rob;
                    csr_op_now.csr_addr
                )
                ));
+        end else if (allowed && cycle - lines_changed >= 8 && csr_access.read_seip_external !=
+                     (csr_op_now.csr_addr == 12'h344 && seip && !m_mip_soft[9])) begin
+          fail($sformatf(
+               "csr %h seip line alone %0d, model %0d",
+               csr_op_now.csr_addr,
+               csr_access.read_seip_external,
+               csr_op_now.csr_addr == 12'h344 && seip && !m_mip_soft[9]
+               ));
         end
         csr_read_illegal = !allowed;
+        // a set or clear of mip starts from the software SEIP bit, as the pipe does
         csr_read_value = csr_access.read_data;
+        csr_read_value[9] = csr_read_value[9] && !csr_access.read_seip_external;
         csr_stage = 3;
       end
       3: begin
