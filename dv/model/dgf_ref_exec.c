@@ -560,9 +560,11 @@ static int exec_system(ref_hart_t *h, uint32_t insn, uint32_t raw,
   if (!ref_csr_access_ok(h, csr, do_write)) return illegal(t, raw);
   if (ref_csr_read(h, csr, &old, &nondet)) return illegal(t, raw);
   if (do_write) {
+    /* a set or clear of mip takes the software SEIP bit, never the seip line */
+    uint64_t base = csr == 0x344 ? (old & ~MIP_SEIP) | (h->mip & MIP_SEIP) : old;
     if ((f3 & 3) == 1) value = operand;
-    else if ((f3 & 3) == 2) value = old | operand;
-    else value = old & ~operand;
+    else if ((f3 & 3) == 2) value = base | operand;
+    else value = base & ~operand;
     ref_csr_write(h, csr, value);
   }
   if (do_read) {
