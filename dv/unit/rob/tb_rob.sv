@@ -499,7 +499,8 @@ module tb_rob;
       op.fault_upper = (op.cause != EXC_ILLEGAL) && 1'($urandom_range(1));
     end
     if (op.kind == OP_CSR) begin
-      logic [11:0] choices[20] = '{
+      logic [11:0] choices[21] = '{
+          12'h344,
           12'h340,
           12'h140,
           12'h300,
@@ -521,7 +522,7 @@ module tb_rob;
           12'h7FF,
           12'hF14
       };
-      op.csr_addr = choices[$urandom_range(19)];
+      op.csr_addr = choices[$urandom_range(20)];
       if ($urandom_range(7) == 0) op.csr_addr = 12'h3A0;
       if (op.csr_addr == 12'h304) op.operand[11] = (op.csr_op != 2);
       op.csr_op     = $urandom_range(2);
@@ -686,8 +687,11 @@ module tb_rob;
           if (trace.csr_valid[k] != op.csr_writes) fail("csr write not traced");
           if (op.csr_writes) begin
             logic [63:0] old = csr_value(op.csr_addr);
-            logic [63:0] value = (op.csr_op == 0) ? op.operand :
-                                 (op.csr_op == 1) ? (old | op.operand) : (old & ~op.operand);
+            logic [63:0] value;
+            // only the software SEIP bit takes part in a set or clear of mip
+            if (op.csr_addr == 12'h344) old[9] = m_mip_soft[9];
+            value = (op.csr_op == 0) ? op.operand :
+                    (op.csr_op == 1) ? (old | op.operand) : (old & ~op.operand);
             csr_write(op.csr_addr, value);
             if (trace.csr_addr[k] != op.csr_addr || (trace.csr_value[k] != csr_written_value(
                     op.csr_addr
