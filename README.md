@@ -184,7 +184,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The L2 reaches 14.71 bytes a cycle on the AXI read channel with reads alone and 15.20 with write-backs mixed in, against the 15.5 that its specification commits to (l2_bandwidth_target fails and is listed in `dv/known_failures.txt`). The testbench's profile of each phase (`make test`, l2_bandwidth) shows the causes. With reads alone each line holds its L2 MSHR for about 56 cycles, so 15.5 bytes a cycle would need about 13.5 MSHRs busy, while the twelve demand misses and the far prefetches, which allocate only while 4 MSHRs are free, keep 12.83 busy. Of the 1,043 demand fills, 915 are answered by jobs, 8.41 cycles after their last beat on average, because they queue for the D-cache's four-cycle answer gap. With write-backs mixed in, 580 write-back lookups are refused, nearly all for the write-back buffer or one of the six write IDs, and each holds back the D-cache's reads behind it. Refusing only the responses that would meet a job's answer, instead of holding the D-cache's starts during each job, raised the read figure from 14.42. stream_large reads 5.04 bytes a cycle at the core over 640 KiB, against the bound of 8 of one load pipe, and copy_large moves 2.95 read and 0.86 write bytes a cycle on AXI, since every store miss fetches its line first.
 - core_irq_atomic_spin fails (listed in `dv/known_failures.txt`): a loop that spins on `amoor.w`, on `lr.w` with `sc.w` or on `amoswap.w.aq` never takes the timer interrupt that would release it, in M-mode and in S-mode, and runs into the cycle limit. A loop on `lr.w` alone is released within the bound.
 - core_irq_after_csr_write fails its CHECK 133 (listed in `dv/known_failures.txt`): when a CSR write makes an interrupt pending and enabled and the next macro-op is an AMO, an SC or an LR, that instruction retires first and `xepc` points after it. This holds for all six writes tested (`mstatus`, `mip`, `mie`, `sstatus`, `sie`, `sip`). With `addi`, a load, a store, an I/O load or a fused `lui`/`addi` pair next, the interrupt is taken first as required.
-- core_seip_rmw fails its CHECK 3 (listed in `dv/known_failures.txt`): CSRRS and CSRRC on `mip` take the `seip` input into the read-modify-write, so a set or clear of SSIP while `seip` is high leaves the software SEIP bit set after the input drops. The reference model does the same, so the commit monitor does not see it.
 - The store drain merges at most two stores into one write, and holds the upper write of a split store until its lower write has landed, because the D-cache's store completion does not say which half landed.
 - The split model (`make model`) holds one split buffer and one upper-page register, which stand for the last free one of the four buffers and the two registers, so a younger access never takes one while two are free. Its competing loads are always split and never fault, and its progress runs have no store-set predictor. It keeps each D bit as one flag of the store and PTEs have no values in it, so a PTE changed in memory is covered only as a fault found by the reread of the upper PTE at the head, and in its data runs the D-bit steps at the head run as one event.
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
