@@ -164,17 +164,14 @@ module dgf_intex
   assign csr_access.read_addr = ex_uop[AluBr].f.csr_addr;
   assign csr_access.read_write_intent = csr_intent;
 
-  // rd gets mip with the seip line ORed in, but a set or clear starts from the software bit
-  xlen_t csr_old;
-
   always_comb begin
-    csr_old = csr_access.read_data;
-    csr_old[IRQ_S_EXT] = csr_access.read_data[IRQ_S_EXT] && !csr_access.read_seip_external;
     case (csr_op_e'(csr_uop_q.f.op[1:0]))
-      CSR_RS:  csr_new = csr_old | csr_operand_q;
-      CSR_RC:  csr_new = csr_old & ~csr_operand_q;
+      CSR_RS:  csr_new = csr_access.read_data | csr_operand_q;
+      CSR_RC:  csr_new = csr_access.read_data & ~csr_operand_q;
       default: csr_new = csr_operand_q;
     endcase
+    // the seip line shows in rd but never in the value written back to mip
+    if (csr_access.read_seip_external && !csr_operand_q[IRQ_S_EXT]) csr_new[IRQ_S_EXT] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
