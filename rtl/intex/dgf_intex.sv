@@ -170,6 +170,8 @@ module dgf_intex
       CSR_RC:  csr_new = csr_access.read_data & ~csr_operand_q;
       default: csr_new = csr_operand_q;
     endcase
+    // the seip line shows in rd but never in the value written back to mip
+    if (csr_access.read_seip_external && !csr_operand_q[IRQ_S_EXT]) csr_new[IRQ_S_EXT] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
