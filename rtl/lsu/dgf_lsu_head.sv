@@ -174,10 +174,11 @@ module dgf_lsu_head
   assign dc_size    = head_size;
   assign dc_data    = head_operand;
 
-  // side effects hold interrupts off until the macro-op commits
+  // Side effects hold interrupts off until the macro-op commits. A sent lr counts too, because
+  // its reservation may be set after the trap has cleared it.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) side_effect <= 1'b0;
-    else if ((idle && start.valid && !start.lr) || atomic_start || dirty_start) side_effect <= 1'b1;
+    else if ((idle && start.valid) || atomic_start || dirty_start) side_effect <= 1'b1;
     else if (commit_first) side_effect <= 1'b0;
   end
 
