@@ -177,9 +177,10 @@ module dgf_rob_commit
     endcase
   end
 
-  // a csr value already sent, or an atomic the lsu may be sending, holds the interrupt back
-  assign irq_allowed = irq_pending && present[0] && !pending_here && !fence.side_effect_pending &&
-                       (entry.kind != KIND_WFI) && (entry.kind != KIND_ATOMIC);
+  // A csr value or lsu side effect already sent holds the interrupt back. The lsu clears its
+  // flag a cycle after the commit, so a commit last cycle ends the side effect here.
+  assign irq_allowed = irq_pending && present[0] && !pending_here &&
+                       !(fence.side_effect_pending && !commit.valid[0]) && (entry.kind != KIND_WFI);
 
   always_comb begin
     state_next     = state;
