@@ -633,9 +633,10 @@ Interrupts at the head
 ----------------------
 
 These programs check when an interrupt is taken against an atomic, an
-uncached access or a CSR write at the head. Only
-``core_irq_after_csr_write`` also runs on Spike, because the others need
-the timer or the interrupt control register.
+uncached access or a CSR write at the head. They run on the core only:
+three need the timer or the interrupt control register, and in
+``core_irq_after_csr_write`` Spike's own timer, whose compare register
+resets to 0, holds MTIP pending in ``mip``.
 
 .. list-table::
    :header-rows: 1

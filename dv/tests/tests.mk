@@ -91,6 +91,8 @@ TESTS_CORE_ONLY += irq_atomic_spin
 TESTS_CORE_ONLY += seip_rmw
 # the timer sweep needs the timer registers and a slow memory range
 TESTS_CORE_ONLY += irq_side_effect_sweep
+# Spike's timer compare resets to 0, so its mip holds MTIP, which the model's does not
+TESTS_CORE_ONLY += irq_after_csr_write
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
