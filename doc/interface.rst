@@ -445,7 +445,9 @@ of ``time`` returns its value in the cycle the read executes.
 An enabled, pending interrupt is taken at commit between two macro-ops, in
 the order MEI, MSI, MTI, SEI, SSI, STI and then the bus-error interrupt
 (16), which is the lowest. A fused pair is never split by an interrupt.
-The latency from a pin change to the trap is not specified beyond the
+An interrupt that a CSR write makes pending and enabled is taken before
+the next macro-op, unless that is a WFI, which then retires first. The
+latency from a pin change to the trap is not specified beyond the
 synchronizer. The retire monitor reports the trap in the cycle it is taken
 and the testbench applies it to the reference model then.
 
@@ -562,8 +564,8 @@ or resource, or states that the order is free.
    * - AXI reads and writes to one address
      - Never outstanding together for a line. For I/O see above.
    * - An interrupt and a head instruction with a side effect
-     - Once an uncached load, AMO, SC, D-bit update or CSR write has been
-       sent, the interrupt waits until the instruction commits and
+     - Once an uncached load, LR, AMO, SC, D-bit update or CSR write has
+       been sent, the interrupt waits until the instruction commits and
        ``xepc`` points after it. Before that the interrupt is taken first,
        ``xepc`` holds the instruction's pc, and it executes after the
        return. It never executes twice.

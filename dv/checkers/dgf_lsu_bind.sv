@@ -17,7 +17,6 @@ bind dgf_lsu dgf_lsu_chk lsu_checker (
     .head_valid         (dcache.head_valid),
     .head_ready         (dcache.head_ready),
     .head_paddr         (dcache.head_paddr),
-    .head_lr            (dcache.head_amo == dgf_pkg::AMO_LR && !dcache.head_io_load),
     .head_resp_valid    (dcache.head_resp_valid),
     .load_cancel        (wakeup.load_cancel),
     .load_cancel_fp     (wakeup.load_cancel_fp),

@@ -20,7 +20,6 @@ module dgf_lsu_chk
     input logic                  head_valid,
     input logic                  head_ready,
     input paddr_t                head_paddr,
-    input logic                  head_lr,
     input logic                  head_resp_valid,
     input logic                  load_cancel,
     input logic                  load_cancel_fp,
@@ -78,9 +77,9 @@ module dgf_lsu_chk
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready |=> !head_valid)
   else $error("second head request before the first answered");
 
-  // an uncached load, sc or amo keeps interrupts off from its send until it commits
+  // an uncached load, lr, sc or amo keeps interrupts off from its send until it commits
   assert property (@(posedge clk) disable iff (!rst_n)
-                   head_valid && !head_lr |-> side_effect_pending)
+                   head_valid |-> side_effect_pending)
   else $error("head access sent without side_effect_pending");
 
   // a load cancelled in DC2 never writes its register from DC3
