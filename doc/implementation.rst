@@ -204,12 +204,12 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    37,048    44,053       0     45.5     0     381.2      9.1    1168.3     62.4       157    pass
+dgf_intex                    36,606    43,547       0     45.5     0     321.2      7.9    1149.4     50.4        79    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
 dgf_fetch                    29,522         -       -        -  2133         -        -         -        -       129    fail
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
-dgf_rob                      33,651    49,942      12     48.0     0     314.2      7.3    1185.9     40.0       710    pass
+dgf_rob                      33,523    49,740      12     48.0     0     253.5      8.7    1127.9     26.8       100    pass
 dgf_dcache                   21,567    33,777      19     43.4     0     514.9      9.3    1295.1     45.1       265    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass

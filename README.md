@@ -81,7 +81,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 210 of 213 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 215 of 219 pass; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_csr_zero_idiom), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load, on this tree before the last RTL changes of this release were merged | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.4 over 1,076 mispredicts, and 14.4 over the 351 whose branch had its operands ready at dispatch, on this tree before the last RTL changes of this release were merged | at most 13 in the best case | `make measure` (mispredict_latency) |
@@ -93,12 +93,12 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 501,003 (156 macros), 1,003 over the limit (known issues) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -431.9 ps with ideal wires | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 498,443 (156 macros), 1,557 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -672.5 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch fails at its macros' pins: on the RTL that ships the router stops in detailed routing with 2,133 violations, and on the RTL one term earlier (without the filter's clear on the commit flush) it finished routing with 846. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load (with the LR fault on I/O), dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 100.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_rob and dgf_intex, with the interrupt gate and the SEIP change, pass on the RTL that ships (worst setup slack at WC 253.5 and 321.2 ps, worst hold slack at BC 8.7 and 7.9 ps) and their routed netlists are proved. dgf_fetch fails at its macros' pins: on the RTL that ships the router stops in detailed routing with 2,133 violations, and on the RTL one term earlier (without the filter's clear on the commit flush) it finished routing with 846. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load (with the LR fault on I/O), dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 100.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's and dgf_lsu's on the RTL that ships, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL, and dgf_fetch's on the RTL one term earlier (the RTL that ships has no routed netlist of dgf_fetch, because its layout stopped in detailed routing); the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
@@ -123,7 +123,7 @@ A group that finds both ALU twins full is counted against ALU0, the first queue 
 
 ### Area and timing by unit
 
-Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. dgf_icache and dgf_rob were not synthesized alone again after this tree's changes (dgf_rob's event counters and dgf_icache's new TLB input are small).
+Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. dgf_icache was not synthesized alone again after this tree's changes (its new TLB input is small).
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
@@ -133,28 +133,28 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
-| dgf_intex | 37,048 | 0 | 40,000 | -143.0 |
+| dgf_intex | 36,606 | 0 | 40,000 | -58.9 |
 | dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
-| dgf_lsu | 96,068 | 6 | 45,000 | -68.6 |
+| dgf_lsu | 96,043 | 6 | 45,000 | -251.3 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
-| dgf_rob | 32,375 | 12 | 40,000 | 1.6 |
+| dgf_rob | 33,523 | 12 | 40,000 | -55.2 |
 
 The ten worst failing path groups of the whole core in its last run, on the RTL that ships, by the register at the end point (`make synth`, whole core, ideal wires):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_issue.g_queue.u_queue.free` | -431.9 | 4 |
-| `u_issue.g_queue.u_queue.swap_q` | -422.4 | 1 |
-| `u_fpu.u_fma.s4_sum_q` | -342.9 | 165 |
-| `u_fpu.u_fp1.u_div.sum_q` | -231.8 | 58 |
-| `u_fpu.u_fma.s4_sign_q` | -212.8 | 1 |
-| `u_decode.out_ops` | -206.6 | 573 |
-| `u_decode.out_offset` | -194.3 | 8 |
-| `u_fpu.u_fp1.u_div.carry_q` | -187.0 | 57 |
-| `u_mmu.u_l2tlb.valid` | -174.5 | 512 |
-| `u_fpu.u_fp1.rnd_q` | -160.4 | 52 |
+| `u_fpu.u_fp1.u_div.sum_q` | -672.5 | 62 |
+| `u_fpu.u_fp1.u_div.carry_q` | -643.5 | 58 |
+| `u_dcache.prefetch.useful_count` | -524.2 | 5 |
+| `u_dcache.head.ptw_waiting` | -520.1 | 2 |
+| `u_dcache.head.ptw_wait_mshr` | -517.4 | 8 |
+| `u_dcache.drain.failed` | -499.1 | 1 |
+| `u_dcache.head.head_wait_mshr` | -482.4 | 4 |
+| `u_dcache.drain.blocked_on` | -480.7 | 4 |
+| `u_dcache.head.head_waiting` | -480.3 | 1 |
+| `u_dcache.miss.prefetch` | -467.9 | 10 |
 
 ## Known issues
 
@@ -173,8 +173,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 501,003 cells against the limit of 500,000 (`make synth`), 1,003 over it, and is listed here as missed. Whole-core runs on RTL that differs by a few cells differ by up to about 3,500 cells: the RTL that ships without the filter's clear on the commit flush, one more term on one clear input, gave 499,384, and two runs on intermediate RTL of this release gave 501,907 and 502,929. The margin of earlier runs therefore lay within that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,068 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 431.9 ps in the last run. The worst groups (table above) are the issue queues' free entries and age swap (-431.9 and -422.4 ps), the FMA's fourth stage (-342.9), the FP divider's iteration (-231.8), decode's output registers (-206.6), the L2 TLB's valid bits (-174.5) and fp1's rounding register (-160.4). Which groups lead changes from run to run on nearly the same RTL: the run without the filter's clear on the commit flush missed by 418.2 ps, led by the ROB's event and done registers (-418.2 and -325.1). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 143.0 ps (its write-back register and the divider's result), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 68.6 ps (the store-address pipe's register `u_sta.sa1`, from the store queue's head ROB id), although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
+- The core is 498,443 cells in the last run of `make synth`, 1,557 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by up to about 3,500 cells: the previous RTL, without this release's interrupt-gate and SEIP changes, gave 501,003, and other runs of nearly the same RTL 499,384, 501,907 and 502,929. The area target is therefore met in this run only by less than that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,043 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 672.5 ps in the last run, led by the FP divider's iteration (-672.5 and -643.5 ps) and the D-cache's miss and drain control (-524.2 to -467.9), table above. In the run before it, on the RTL without this release's interrupt-gate and SEIP changes, the core missed by 431.9 ps and the worst groups were the issue queues' free entries and age swap (-431.9 and -422.4 ps), the FMA's fourth stage (-342.9), the FP divider's iteration (-231.8), decode's output registers (-206.6), the L2 TLB's valid bits (-174.5) and fp1's rounding register (-160.4). Which groups lead changes from run to run on nearly the same RTL: the run without the filter's clear on the commit flush missed by 418.2 ps, led by the ROB's event and done registers (-418.2 and -325.1). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 58.9 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state), dgf_rob by 55.2 ps (the commit flush target) and dgf_lsu by 251.3 ps (the store-address pipe's register `u_sta.sa1`, from the store queue's head ROB id, and the head's side-effect flag at -148.4), dgf_lsu having missed by 68.6 ps before the side-effect flag's change, although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
@@ -198,3 +198,5 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The testbench's memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones. The L2 testbench's AXI slave may change a read beat while RVALID is high and RREADY low, which AXI does not allow.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
 - mbuserr records a failed fill of kind 3 at least 12 cycles after its last read beat, with no fixed bound: the L2 reports the failed fill to the D-cache only in a cycle free of other fill answers, and those go first. Runs outside `make test` with 112 injected errors saw 12 to 15 cycles on the core, and a probe in the L2 testbench saw the failed fill wait up to 37 cycles for its lookup under the bandwidth traffic. An error that reaches mbuserr in the four cycles between a CSR instruction's read of it and its write is overwritten and lost, also OVERFLOW (CSR chapter).
+- core_csr_zero_idiom fails (listed in `dv/known_failures.txt`): `csrrs` or `csrrc` whose rs1 was zeroed by a zero idiom (`li t1, 0`) is treated as having rs1 = x0, because the ALU-BR pipe takes the write intent from the physical source register, so a read-only CSR such as `cycle` is read without the illegal-instruction exception and a write's side effect is skipped. The same with rs1 loaded from memory traps (core_csr_zero_loaded).
+- No program drives an interrupt against a D-bit update, `sfence.vma` or `fence.i` at the ROB head, or a change of `seip` between a CSR read of `mip` and its write; the gate's behaviour there follows from the RTL read, not from a run.
