@@ -155,9 +155,9 @@ module dgf_intex
   always_comb begin
     csr_op_e op;
     op = csr_op_e'(ex_uop[AluBr].f.op[1:0]);
+    // decide from the rs1 field, never psrc1, because rename maps a zero idiom to the zero register
     if (op == CSR_RW) csr_intent = 1'b1;
-    else if (ex_uop[AluBr].f.imm[5]) csr_intent = ex_uop[AluBr].f.imm[4:0] != '0;
-    else csr_intent = ex_uop[AluBr].psrc1_valid && ex_uop[AluBr].psrc1 != '0;
+    else csr_intent = ex_uop[AluBr].f.imm[4:0] != '0;
   end
 
   assign csr_access.read_valid = csr_start;

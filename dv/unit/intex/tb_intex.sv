@@ -742,12 +742,14 @@ module tb_intex;
       u = make_uop(FU_CSR, op_t'(cops[n%3]), 1'b1, '0, preg_t'($urandom_range(1, 143)), n);
       u.f.csr_addr = ($urandom_range(0, 3) == 0) ? 12'hC00 : 12'($urandom);
       imm_form = $urandom_range(0, 1);
-      u.f.imm = imm_form ? {26'd0, 1'b1, 5'($urandom_range(0, 2))} : '0;
-      u.psrc1 = imm_form ? '0 : preg_t'($urandom_range(0, 3));
+      u.f.imm = {26'd0, imm_form, 5'($urandom_range(0, 2))};
+      // a zero idiom leaves a nonzero rs1 field on the zero register
+      u.psrc1 = (imm_form || u.f.imm[4:0] == 0) ? '0 : preg_t'($urandom_range(0, 3));
       rs1 = corner();
       old = csr_value ^ xlen_t'(u.f.csr_addr);
       if (imm_form) rs1 = xlen_t'(u.f.imm[4:0]);
-      intent  = (n % 3 == 0) || (imm_form ? u.f.imm[4:0] != 0 : u.psrc1 != 0);
+      else if (u.psrc1 == 0) rs1 = '0;
+      intent  = (n % 3 == 0) || u.f.imm[4:0] != 0;
       illegal = u.f.csr_addr == 12'hC00 && intent;
       case (cops[n%3])
         CSR_RW:  want_new = rs1;
