@@ -87,6 +87,8 @@ module dgf_tb_axi_mem
   bit                     error_writes = 1'b1;
   logic            [ 1:0] error_resp = RespSlverr;
   int unsigned            error_limit = 0;
+  int unsigned            error_b_delays          [$];
+  int                     error_b_turn = 0;
 
   // state
   request_t               reads                   [$];
@@ -150,6 +152,20 @@ module dgf_tb_axi_mem
       else if (text == "slverr") error_resp = RespSlverr;
       else $fatal(1, "tb: +axi_error_resp must be slverr or decerr");
     end
+    // a tb-args line passes through a make call, which splits it at commas, so colons work too
+    if ($value$plusargs("axi_error_b_delays=%s", text)) begin
+      value = 0;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == "," || text[i] == ":") begin
+          error_b_delays.push_back(value < 1 ? 1 : value);
+          value = 0;
+        end else if (text[i] >= "0" && text[i] <= "9") begin
+          value = value * 10 + int'(text[i] - "0");
+        end else begin
+          $fatal(1, "tb: +axi_error_b_delays must be cycle counts separated by commas or colons");
+        end
+      end
+    end
   end
 
   function automatic bit chance(int unsigned percent);
@@ -173,7 +189,9 @@ module dgf_tb_axi_mem
       if (in_main(addr)) fail($sformatf("uncached transfer to main memory at %010h", addr));
       resp = is_device(addr) ? RespOkay : RespDecerr;
     end
-    if (resp == RespOkay && error_permille != 0 && (is_write ? error_writes : error_reads) &&
+    // an explicit range also overrides the decode error of an address that no device decodes
+    if ((resp == RespOkay || error_hi != 0) && error_permille != 0 &&
+        (is_write ? error_writes : error_reads) &&
         (error_hi == 0 || (addr >= error_lo && addr < error_hi)) &&
         (error_limit == 0 || errors_injected < error_limit) &&
         $urandom_range(
@@ -489,6 +507,11 @@ module dgf_tb_axi_mem
         end
         write.request.resp = response(write.request.id, write.request.addr, 1'b1);
         write.request.due = cycle + latency(write.request.addr);
+        // the failed write's response is accepted that many cycles after its last data beat
+        if (write.request.resp != RespOkay && error_b_delays.size() != 0) begin
+          write.request.due = cycle + longint'(error_b_delays[error_b_turn]) - 1;
+          error_b_turn = (error_b_turn + 1) % error_b_delays.size();
+        end
         write.issued = cycle;
         writes.push_back(write);
       end
