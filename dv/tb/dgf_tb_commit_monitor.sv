@@ -250,6 +250,10 @@ module dgf_tb_commit_monitor
 
   // The core records a write error some cycles after the bus answers it. A record reaches the
   // model once it is that old, or earlier when a read of mbuserr shows the core already holds it.
+  // A CSR instruction swaps mbuserr atomically, so an error that arrives between its read and its
+  // write must be in the register after the write. The model then takes the record after the
+  // step, either when the written value shows it or once it is old enough, and a later read that
+  // lacks it is a mismatch.
   function automatic void apply_write_errors(bit have_seen, logic [63:0] seen);
     logic [63:0] model;
     while (write_errors.size() != 0) begin
@@ -428,8 +432,9 @@ module dgf_tb_commit_monitor
       end else if (lines_explain(retire.insn[slot], expected.value, seen.value)) begin
         dgf_ref_set_rd(seen.value);
       end else begin
-        expect_equal(slot, $sformatf("value of %s%0d", expected.fp ? "f" : "x", expected.index),
-                     expected.value, seen.value);
+        expect_equal(slot, $sformatf("value of %s%0d%s", expected.fp ? "f" : "x", expected.index,
+                                     is_csr_access(retire.insn[slot], CsrMbuserr) ?
+                                         " read from mbuserr" : ""), expected.value, seen.value);
       end
     end
 
@@ -447,6 +452,9 @@ module dgf_tb_commit_monitor
     end
 
     // csr write; counters and pending bits move under the model's feet
+    if (retire.csr_valid[slot] && retire.csr_addr[slot] == CsrMbuserr) begin
+      apply_write_errors(1'b1, retire.csr_value[slot]);
+    end
     if (retire.csr_valid[slot] && retire.csr_addr[slot] != CsrMip &&
         retire.csr_addr[slot] != CsrSip && retire.csr_addr[slot][11:5] != CsrCounters) begin
       expect_equal(slot, $sformatf("csr %03h written", retire.csr_addr[slot]), dgf_ref_read_csr(
