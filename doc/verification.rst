@@ -629,6 +629,30 @@ right after a trap, an ``xRET`` or a CSR write. Every one of them except
        and ``cycle`` and ``instret`` read the machine counters. Spike keeps
        ``mcountinhibit`` at zero, so it runs on the core only.
 
+CSR writes
+----------
+
+A ``csrrs`` or ``csrrc`` whose source register is not ``x0`` writes its CSR
+even when the register holds zero, and every CSR instruction reads and
+writes its CSR in one atomic step. These programs check both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``core_mbuserr_write_race``
+     - In 120 rounds an uncached store to 0x240 fails, 0 to 59 dependent
+       adds follow (one more every two rounds), and ``csrrw`` swaps
+       ``mbuserr`` with zero, then again 150 loop iterations later. The
+       memory model accepts the failed write's response 1 cycle after its
+       data beat in even rounds and 12 cycles after it in odd rounds
+       (``+axi_error_b_delays=1:12``), so the error reaches the core around
+       the first swap. Exactly one of the two reads must hold the record
+       (VALID, kind 2, address 0x240, OVERFLOW clear). Spike has no
+       ``mbuserr``, so it runs on the core only.
+
 Interrupts at the head
 ----------------------
 
