@@ -642,6 +642,18 @@ writes its CSR in one atomic step. These programs check both.
 
    * - Test
      - What it checks
+   * - ``core_csr_zero_idiom``
+     - The source register is zeroed by ``li`` or by ``xor`` with itself,
+       which rename maps to the zero register, right before a ``csrrs`` or
+       ``csrrc`` of ``cycle``, ``instret``, ``time`` or ``mhartid``. Each
+       must raise an illegal-instruction exception with its own pc in
+       ``mepc`` and its encoding in ``mtval``. The trap handler resumes
+       after the instruction and the trap count is checked, so every case
+       runs. A ``csrrs`` of ``fflags`` with a register zeroed by ``li``
+       must then turn FS from Clean to Dirty. It also passes on Spike.
+   * - ``core_csr_zero_loaded``
+     - The ``cycle`` case with the register zeroed by a load, which is no
+       idiom.
    * - ``core_mbuserr_write_race``
      - In 120 rounds an uncached store to 0x240 fails, 0 to 59 dependent
        adds follow (one more every two rounds), and ``csrrw`` swaps
