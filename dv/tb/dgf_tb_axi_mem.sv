@@ -160,7 +160,7 @@ module dgf_tb_axi_mem
           error_b_delays.push_back(value < 1 ? 1 : value);
           value = 0;
         end else if (text[i] >= "0" && text[i] <= "9") begin
-          value = value * 10 + int'(text[i] - "0");
+          value = value * 10 + int'(text[i]) - int'("0");
         end else begin
           $fatal(1, "tb: +axi_error_b_delays must be cycle counts separated by commas or colons");
         end
