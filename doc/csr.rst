@@ -597,9 +597,10 @@ VALID is set two cycles after the core accepts a failing write response
 read beat of the fill. The L2 reports that failed fill to the D-cache only
 in a cycle that no other fill answer to the D-cache takes, so this delay
 grows with the misses in flight and has no fixed bound. An instruction that
-writes ``mbuserr`` reads it four cycles before the write takes effect, and
-an error that reaches the register in those cycles is overwritten by the
-write and leaves no trace.
+writes ``mbuserr`` reads it four cycles before the write takes effect. An
+error that arrives from that read up to the cycle of the write is kept, and
+the register after the write holds VALID with the first such error's KIND
+and ADDR when VALID was clear at the read, and OVERFLOW set when it was not.
 
 While VALID is set the bus-error interrupt (``mip`` bit 16) is pending.
 It is enabled by ``mie`` bit 16, taken in M-mode with ``mcause`` =

@@ -127,6 +127,8 @@ module dgf_rob_csr
   logic   [        2:0]               buserr_kind;
   logic                               buserr_overflow;
   paddr_t                             buserr_addr;
+  logic                               buserr_recent;
+  logic                               overflow_recent;
   logic                               tlb_flush_q;
 
   // views
@@ -333,6 +335,16 @@ module dgf_rob_csr
     end
   end
 
+  // bus errors as hardware records them
+  logic buserr_read;
+  logic buserr_capture;
+  logic buserr_collide;
+
+  assign buserr_read = read_valid && (read_addr == CSR_MBUSERR);
+  assign buserr_capture = (dcache_buserr_valid || l2_buserr_valid) && !buserr_valid;
+  assign buserr_collide = (dcache_buserr_valid || l2_buserr_valid) &&
+                          (buserr_valid || (dcache_buserr_valid && l2_buserr_valid));
+
   logic write_fp;
   logic write_tlb;
 
@@ -391,6 +403,8 @@ module dgf_rob_csr
       buserr_kind     <= '0;
       buserr_overflow <= 1'b0;
       buserr_addr     <= '0;
+      buserr_recent   <= 1'b0;
+      overflow_recent <= 1'b0;
       tlb_flush_q     <= 1'b0;
     end else begin
       tlb_flush_q <= write_tlb;
@@ -399,15 +413,10 @@ module dgf_rob_csr
       if (commit_fs_dirty) status_fs <= 2'b11;
       fflags <= fflags | commit_fflags;
 
-      // hardware capture of bus errors; only a write clears valid
-      if (dcache_buserr_valid || l2_buserr_valid) begin
-        if (buserr_valid || (dcache_buserr_valid && l2_buserr_valid)) buserr_overflow <= 1'b1;
-        if (!buserr_valid) begin
-          buserr_valid <= 1'b1;
-          buserr_kind  <= dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
-          buserr_addr  <= dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
-        end
-      end
+      // A csr instruction writes mbuserr four cycles after it reads it. A record or an overflow
+      // that hardware sets from that read on is kept by the write.
+      buserr_recent <= buserr_capture || (buserr_recent && !buserr_read);
+      overflow_recent <= buserr_collide || (overflow_recent && !buserr_read);
 
       if (write_valid) begin
         if (write_fp) status_fs <= 2'b11;
@@ -495,13 +504,23 @@ module dgf_rob_csr
             end
           end
           CSR_MBUSERR: begin
-            buserr_valid    <= 1'b0;
-            buserr_kind     <= write_data[MBUSERR_KIND_LSB+:3];
-            buserr_overflow <= write_data[MBUSERR_OVERFLOW_BIT];
-            buserr_addr     <= write_data[PADDR_W-1:0];
+            buserr_valid    <= buserr_recent;
+            buserr_overflow <= write_data[MBUSERR_OVERFLOW_BIT] || overflow_recent;
+            if (!buserr_recent) begin
+              buserr_kind <= write_data[MBUSERR_KIND_LSB+:3];
+              buserr_addr <= write_data[PADDR_W-1:0];
+            end
           end
           default:           ;
         endcase
+      end
+
+      // hardware capture of bus errors, after the write so that an error in its cycle stays
+      if (buserr_collide) buserr_overflow <= 1'b1;
+      if (buserr_capture) begin
+        buserr_valid <= 1'b1;
+        buserr_kind  <= dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
+        buserr_addr  <= dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
       end
 
       if (trap_valid) begin
