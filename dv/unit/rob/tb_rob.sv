@@ -3,6 +3,8 @@ module tb_rob;
 
   parameter int CYCLES = 100000;
   localparam int IrqPatience = 400;
+  // a csr write takes effect two cycles before its commit shows
+  localparam int CsrWriteToCommit = 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,6 +133,8 @@ module tb_rob;
     logic     [63:0] operand;
     bit              csr_writes;
     bit              head_started;
+    logic     [63:0] read_value;
+    int              read_cycle;
   endclass
 
   rob_op program_order[$];
@@ -144,6 +148,9 @@ module tb_rob;
   int csr_reads = 0;
   int replays = 0;
   int full_cycles = 0;
+  int buserr_kept_records = 0;
+  int buserr_kept_overflows = 0;
+  int buserr_write_cycle_errors = 0;
 
   task automatic fail(string message);
     errors++;
@@ -178,6 +185,8 @@ module tb_rob;
   logic  [63:0] m_pmpaddr0;
   logic  [63:0] m_menvcfg;
   logic  [63:0] m_mhpmevent3;
+  logic  [63:0] m_mbuserr;
+  logic  [63:0] m_mbuserr_written;
 
   localparam logic [63:0] MstatusWritable = 64'h0000_0000_007E_79AA;
   localparam logic [63:0] SstatusWritable = 64'h0000_0000_000C_6122;
@@ -211,6 +220,7 @@ module tb_rob;
     m_pmpaddr0     = '0;
     m_menvcfg      = 64'h2000_0000_0000_0000;
     m_mhpmevent3   = '0;
+    m_mbuserr      = '0;
   endfunction
 
   // interrupt lines as the csr file sees them, with the time they last changed
@@ -226,7 +236,7 @@ module tb_rob;
   end
 
   function automatic logic [63:0] model_mip();
-    return m_mip_soft | line_bits;
+    return m_mip_soft | line_bits | (64'(m_mbuserr[63]) << 16);
   endfunction
 
   function automatic logic [63:0] mstatus_read();
@@ -240,7 +250,7 @@ module tb_rob;
       12'h001, 12'h002, 12'h003, 12'h100, 12'h104, 12'h105, 12'h106, 12'h140, 12'h141, 12'h142,
       12'h143, 12'h144, 12'h180, 12'h300, 12'h301, 12'h302, 12'h303, 12'h304, 12'h305, 12'h306,
       12'h30A, 12'h320, 12'h323, 12'h340, 12'h341, 12'h342, 12'h343, 12'h344, 12'h3A0, 12'h3B0,
-      12'hB02, 12'hC02, 12'hF14:
+      12'h7C0, 12'hB02, 12'hC02, 12'hF14:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -291,6 +301,7 @@ module tb_rob;
       12'h344: return model_mip();
       12'h3A0: return m_pmpcfg0;
       12'h3B0: return (m_pmpcfg0[4:3] == 2'b11) ? (m_pmpaddr0 | 64'h1FF) : (m_pmpaddr0 & ~64'h3FF);
+      12'h7C0: return m_mbuserr;
       12'hB02, 12'hC02: return m_minstret;
       12'hF14: return hart_id;
       default: return '0;
@@ -369,7 +380,68 @@ module tb_rob;
 
   // value the trace shows after a write: what a read then returns
   function automatic logic [63:0] csr_written_value(logic [11:0] a);
+    if (a == 12'h7C0) return m_mbuserr_written;
     return csr_value(a);
+  endfunction
+
+  // bus errors driven to the rob, kept from the last read of mbuserr on
+  typedef struct {
+    int          cycle;
+    bit          dcache;
+    logic [2:0]  dcache_kind;
+    logic [39:0] dcache_addr;
+    bit          l2;
+    logic [2:0]  l2_kind;
+    logic [39:0] l2_addr;
+  } buserr_event_t;
+
+  buserr_event_t buserr_events[$];
+
+  // The register's rule: the first error while VALID is clear is recorded, the D-cache's ahead of
+  // the L2's, and any other error sets OVERFLOW.
+  function automatic logic [63:0] buserr_record(logic [63:0] value, buserr_event_t e);
+    if (!e.dcache && !e.l2) return value;
+    if (value[63] || (e.dcache && e.l2)) value[59] = 1'b1;
+    if (!value[63]) begin
+      value[63]    = 1'b1;
+      value[62:60] = e.dcache ? e.dcache_kind : e.l2_kind;
+      value[39:0]  = e.dcache ? e.dcache_addr : e.l2_addr;
+    end
+    return value;
+  endfunction
+
+  // A write of mbuserr clears VALID and stores KIND, OVERFLOW and ADDR, but an error that arrived
+  // from the instruction's read up to the write's own cycle is kept: a record set since the read
+  // stays with its KIND and ADDR, and an OVERFLOW set since the read stays set.
+  function automatic void mbuserr_write(logic [63:0] value, rob_op op, int write_cycle);
+    logic [63:0] held = op.read_value;
+    logic [63:0] after;
+    bit recorded = 1'b0;
+    bit overflowed = 1'b0;
+    foreach (buserr_events[i]) begin
+      buserr_event_t e = buserr_events[i];
+      if (e.cycle < op.read_cycle || e.cycle > write_cycle) continue;
+      if (!held[63]) recorded = 1'b1;
+      if (held[63] || (e.dcache && e.l2)) overflowed = 1'b1;
+      if (e.cycle == write_cycle) buserr_write_cycle_errors++;
+      held = buserr_record(held, e);
+    end
+    after = {1'b0, value[62:59], 19'b0, value[39:0]};
+    if (recorded) begin
+      after[63]    = 1'b1;
+      after[62:60] = held[62:60];
+      after[39:0]  = held[39:0];
+      buserr_kept_records++;
+    end
+    if (overflowed) after[59] = 1'b1;
+    if (overflowed && op.read_value[63]) buserr_kept_overflows++;
+    m_mbuserr_written = after;
+
+    // errors after the write, up to the cycle the commit shows
+    foreach (buserr_events[i]) begin
+      if (buserr_events[i].cycle > write_cycle) after = buserr_record(after, buserr_events[i]);
+    end
+    m_mbuserr = after;
   endfunction
 
   // trap entry and the target the flush must carry
@@ -467,6 +539,7 @@ module tb_rob;
               (roll < 96) ? OP_SFENCE : (roll < 98) ? OP_AMO : OP_LR;
     if (op.kind == OP_WFI && !m_mie[11]) op.kind = OP_FENCE;
     op.pc = next_pc;
+    op.read_cycle = -1;
     op.rvc = (op.kind == OP_PLAIN || op.kind == OP_LOAD) && ($urandom_range(3) == 0);
     op.insn = op.rvc ? 32'($urandom_range(16'hFFFF)) : $urandom;
     op.fused = (op.kind == OP_PLAIN) && ($urandom_range(5) == 0);
@@ -499,7 +572,7 @@ module tb_rob;
       op.fault_upper = (op.cause != EXC_ILLEGAL) && 1'($urandom_range(1));
     end
     if (op.kind == OP_CSR) begin
-      logic [11:0] choices[21] = '{
+      logic [11:0] choices[22] = '{
           12'h344,
           12'h340,
           12'h140,
@@ -520,14 +593,18 @@ module tb_rob;
           12'h180,
           12'h3B0,
           12'h7FF,
+          12'h7C0,
           12'hF14
       };
-      op.csr_addr = choices[$urandom_range(20)];
+      op.csr_addr = choices[$urandom_range(21)];
       if ($urandom_range(7) == 0) op.csr_addr = 12'h3A0;
+      if ($urandom_range(5) == 0) op.csr_addr = 12'h7C0;
       if (op.csr_addr == 12'h304) op.operand[11] = (op.csr_op != 2);
       op.csr_op     = $urandom_range(2);
       op.csr_writes = $urandom_range(3) != 0;
       op.operand    = {$urandom, $urandom};
+      // mbuserr is cleared as a handler would clear it
+      if (op.csr_addr == 12'h7C0 && $urandom_range(1) == 0) op.operand = (op.csr_op == 2) ? '1 : '0;
       // writes that open interrupts now and then
       if ($urandom_range(3) == 0) begin
         op.csr_addr = $urandom_range(1) ? 12'h300 : 12'h304;
@@ -690,9 +767,11 @@ module tb_rob;
             logic [63:0] value;
             // only the software SEIP bit takes part in a set or clear of mip
             if (op.csr_addr == 12'h344) old[9] = m_mip_soft[9];
+            if (op.csr_addr == 12'h7C0) old = op.read_value;
             value = (op.csr_op == 0) ? op.operand :
                     (op.csr_op == 1) ? (old | op.operand) : (old & ~op.operand);
-            csr_write(op.csr_addr, value);
+            if (op.csr_addr == 12'h7C0) mbuserr_write(value, op, cycle - CsrWriteToCommit);
+            else csr_write(op.csr_addr, value);
             if (trace.csr_addr[k] != op.csr_addr || (trace.csr_value[k] != csr_written_value(
                     op.csr_addr
                 ) && !(op.csr_addr inside {12'h344, 12'h144} && cycle - lines_changed < 8))) begin
@@ -917,6 +996,10 @@ module tb_rob;
             csr_access.read_valid = 1'b1;
             csr_access.read_addr = csr_op_now.csr_addr;
             csr_access.read_write_intent = csr_op_now.csr_writes;
+            // the read returns the state before this cycle's bus errors
+            csr_op_now.read_value = csr_value(csr_op_now.csr_addr);
+            csr_op_now.read_cycle = cycle;
+            if (csr_op_now.csr_addr == 12'h7C0) buserr_events.delete();
             csr_stage = 2;
           end
         end
@@ -935,17 +1018,14 @@ module tb_rob;
                !allowed,
                m_priv
                ));
-        end else if (allowed && csr_access.read_data != csr_value(
-                csr_op_now.csr_addr
-            ) &&
-                !(csr_op_now.csr_addr inside {12'h344, 12'h144} && cycle - lines_changed < 8)) begin
+        end else if (allowed && csr_access.read_data != csr_op_now.read_value &&
+                     !(csr_op_now.csr_addr inside {12'h344, 12'h144} && cycle - lines_changed < 8))
+        begin
           fail($sformatf(
                "csr %h read %h, model %h",
                csr_op_now.csr_addr,
                csr_access.read_data,
-               csr_value(
-                   csr_op_now.csr_addr
-               )
+               csr_op_now.read_value
                ));
         end else if (allowed && cycle - lines_changed >= 8 && csr_access.read_seip_external !=
                      (csr_op_now.csr_addr == 12'h344 && seip && !m_mip_soft[9])) begin
@@ -985,6 +1065,31 @@ module tb_rob;
       end
       default: csr_stage = 0;
     endcase
+
+    // bus errors, often while an mbuserr access is at the head
+    begin
+      buserr_event_t e;
+      bit at_head = program_order.size() > 0 && program_order[0].kind == OP_CSR &&
+          program_order[0].csr_addr == 12'h7C0 && program_order[0].head_started;
+      int odds = !at_head ? 2000 : (program_order[0].read_cycle >= 0) ? 4 : 40;
+      e.cycle = cycle;
+      e.dcache = ($urandom_range(odds) == 0);
+      e.dcache_kind = 3'($urandom_range(1, 3));
+      e.dcache_addr = {$urandom, $urandom};
+      e.l2 = ($urandom_range(odds) == 0);
+      e.l2_kind = 3'($urandom_range(1, 3));
+      e.l2_addr = {$urandom, $urandom};
+      dcache_buserr.valid = e.dcache;
+      dcache_buserr.kind = e.dcache_kind;
+      dcache_buserr.addr = e.dcache_addr;
+      l2_buserr.valid = e.l2;
+      l2_buserr.kind = e.l2_kind;
+      l2_buserr.addr = e.l2_addr;
+      if (e.dcache || e.l2) begin
+        m_mbuserr = buserr_record(m_mbuserr, e);
+        buserr_events.push_back(e);
+      end
+    end
 
     // drive the completion ports
     begin
@@ -1190,8 +1295,12 @@ module tb_rob;
     $display(
         "tb_rob: %0d commits, %0d traps (%0d interrupts), %0d flushes, %0d replays, %0d mispredicts, %0d csr reads, %0d cycles full",
         commits, traps, interrupts, flushes, replays, mispredicts, csr_reads, full_cycles);
+    $display(
+        "tb_rob: mbuserr writes kept %0d records and %0d overflows, %0d errors in the write cycle",
+        buserr_kept_records, buserr_kept_overflows, buserr_write_cycle_errors);
     if (commits < 1000 || traps < 50 || interrupts < 5 || mispredicts < 50 || csr_reads < 100 ||
-        replays < 5 || full_cycles < 10) begin
+        replays < 5 || full_cycles < 10 || buserr_kept_records < 10 || buserr_kept_overflows < 10 ||
+        buserr_write_cycle_errors < 10) begin
       fail("too little traffic to trust the run");
     end
     if (errors == 0) $display("PASS tb_rob");
