@@ -339,11 +339,18 @@ module dgf_rob_csr
   logic buserr_read;
   logic buserr_capture;
   logic buserr_collide;
+  logic buserr_kept;
+  logic overflow_kept;
 
   assign buserr_read = read_valid && (read_addr == CSR_MBUSERR);
   assign buserr_capture = (dcache_buserr_valid || l2_buserr_valid) && !buserr_valid;
   assign buserr_collide = (dcache_buserr_valid || l2_buserr_valid) &&
                           (buserr_valid || (dcache_buserr_valid && l2_buserr_valid));
+
+  // A csr instruction writes mbuserr four cycles after it reads it. A record or an overflow that
+  // hardware sets from that read up to the write's own cycle is kept by the write.
+  assign buserr_kept = buserr_recent || buserr_capture;
+  assign overflow_kept = overflow_recent || buserr_collide;
 
   logic write_fp;
   logic write_tlb;
@@ -413,10 +420,15 @@ module dgf_rob_csr
       if (commit_fs_dirty) status_fs <= 2'b11;
       fflags <= fflags | commit_fflags;
 
-      // A csr instruction writes mbuserr four cycles after it reads it. A record or an overflow
-      // that hardware sets from that read on is kept by the write.
+      // hardware capture of bus errors, and what is set since the last read of mbuserr
       buserr_recent <= buserr_capture || (buserr_recent && !buserr_read);
       overflow_recent <= buserr_collide || (overflow_recent && !buserr_read);
+      if (buserr_collide) buserr_overflow <= 1'b1;
+      if (buserr_capture) begin
+        buserr_valid <= 1'b1;
+        buserr_kind  <= dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
+        buserr_addr  <= dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
+      end
 
       if (write_valid) begin
         if (write_fp) status_fs <= 2'b11;
@@ -504,23 +516,15 @@ module dgf_rob_csr
             end
           end
           CSR_MBUSERR: begin
-            buserr_valid    <= buserr_recent;
-            buserr_overflow <= write_data[MBUSERR_OVERFLOW_BIT] || overflow_recent;
-            if (!buserr_recent) begin
+            buserr_valid    <= buserr_kept;
+            buserr_overflow <= write_data[MBUSERR_OVERFLOW_BIT] || overflow_kept;
+            if (!buserr_kept) begin
               buserr_kind <= write_data[MBUSERR_KIND_LSB+:3];
               buserr_addr <= write_data[PADDR_W-1:0];
             end
           end
           default:           ;
         endcase
-      end
-
-      // hardware capture of bus errors, after the write so that an error in its cycle stays
-      if (buserr_collide) buserr_overflow <= 1'b1;
-      if (buserr_capture) begin
-        buserr_valid <= 1'b1;
-        buserr_kind  <= dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
-        buserr_addr  <= dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
       end
 
       if (trap_valid) begin
