@@ -197,6 +197,5 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - `make coverage` misses one cover point, cover_r_stall (the master holding RREADY low with read data waiting). With the fill buffer the L2 holds RREADY low only while its uncached beat's holding register is full, and no test reaches that. The coverage report prints the miss as a target not met but does not fail the make target, so CI passes with it.
 - The testbench's memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones. The L2 testbench's AXI slave may change a read beat while RVALID is high and RREADY low, which AXI does not allow.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
-- mbuserr records a failed fill of kind 3 at least 12 cycles after its last read beat, with no fixed bound: the L2 reports the failed fill to the D-cache only in a cycle free of other fill answers, and those go first. Runs outside `make test` with 112 injected errors saw 12 to 15 cycles on the core, and a probe in the L2 testbench saw the failed fill wait up to 37 cycles for its lookup under the bandwidth traffic. An error that reaches mbuserr in the four cycles between a CSR instruction's read of it and its write is overwritten and lost, also OVERFLOW (CSR chapter).
-- core_csr_zero_idiom fails (listed in `dv/known_failures.txt`): `csrrs` or `csrrc` whose rs1 was zeroed by a zero idiom (`li t1, 0`) is treated as having rs1 = x0, because the ALU-BR pipe takes the write intent from the physical source register, so a read-only CSR such as `cycle` is read without the illegal-instruction exception and a write's side effect is skipped. The same with rs1 loaded from memory traps (core_csr_zero_loaded).
+- mbuserr records a failed fill of kind 3 at least 12 cycles after its last read beat, with no fixed bound: the L2 reports the failed fill to the D-cache only in a cycle free of other fill answers, and those go first. Runs outside `make test` with 112 injected errors saw 12 to 15 cycles on the core, and a probe in the L2 testbench saw the failed fill wait up to 37 cycles for its lookup under the bandwidth traffic.
 - No program drives an interrupt against a D-bit update, `sfence.vma` or `fence.i` at the ROB head, or a change of `seip` between a CSR read of `mip` and its write; the gate's behaviour there follows from the RTL read, not from a run.
