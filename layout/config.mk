@@ -49,6 +49,10 @@ CORE_UTILIZATION_dgf_fetch := 30
 MACRO_PLACE_HALO_dgf_lsu_storeset := 10 10
 MACRO_ROWS_HALO_dgf_lsu_storeset := 5
 
+# macros moved after placement so that their pin columns lie between the tracks of M5
+MACRO_PIN_UNITS := dgf_fetch
+export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_PIN_UNITS)),$(LAYOUT_DIR)/macro_pins.tcl)
+
 # Hold is repaired to 10 ps above zero, to leave room for the difference between placement
 # estimates and extracted wires. The repair after the clock tree runs in cts.tcl, once the port
 # delays refer to the tree.
