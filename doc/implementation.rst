@@ -49,6 +49,9 @@ Pins                       every track of M4 and M6 (left and right) and of M5
 Macro halo                 2 um (dgf_fetch and dgf_lsu_storeset 10 um, with
                            rows kept 5 um off), macros placed by the flow's
                            macro placer
+Macro pin columns          dgf_fetch's macros moved by up to 24 nm after
+                           placement, each pin column midway between two M5
+                           tracks (``layout/macro_pins.tcl``)
 Hold repair margin         10 ps before routing, 5 ps on extracted wires
 =========================  ===================================================
 
@@ -177,14 +180,12 @@ dgf_issue_regfile_fp         31,171    42,497       0     48.9     0     203.6  
 dgf_lsu_storeset              7,559    10,297       4     45.1   405     436.1     10.0     935.3     18.4       128    fail
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 
-In that set dgf_fetch (35,231 cells) stopped in the final report, because
-detailed routing left about 2,100 violations at fixed shapes beside its 20 macros (pins, straps and
-obstructions) and extraction refuses the shorts among them. dgf_rename missed
-hold at BC by 124.4 ps on port paths, where output hold carried the slow
-corner's port latency.
+In that set dgf_rename missed hold at BC by 124.4 ps on port paths, where
+output hold carried the slow corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_decode, dgf_intex and dgf_fpu were laid out last, one after the
+tree. dgf_fetch was laid out last, on the RTL that ships, with four threads.
+Before it, dgf_decode, dgf_intex and dgf_fpu were laid out one after the
 other with four threads each. dgf_decode's RTL has the fetch buffer's
 instruction start marks, set as each packet enters, and the fusion fit test
 of the immediates. dgf_intex's RTL has the ALU timing changes, and dgf_fpu's
@@ -194,10 +195,9 @@ dgf_rename and dgf_dcache were laid out one after the other with four
 threads each, on the RTL in which all three are split into modules and
 dgf_l2 drives its data banks from registers, with a load of about 70. The
 other rows come from earlier runs of this tree. Of those, dgf_lsu_storeset
-had one or two threads on a machine
-loaded far beyond its cores, and the others had three threads, with up to
-five layout and proof runs sharing three cores. The runtimes therefore say
-little.
+had one or two threads on a machine loaded far beyond its cores, and the
+others had three threads, with up to five layout and proof runs sharing
+three cores. The runtimes therefore say little.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
@@ -206,7 +206,7 @@ dgf_decode                   22,112    30,416       0     50.9     0     253.3  
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
 dgf_intex                    36,606    43,547       0     45.5     0     321.2      7.9    1149.4     50.4        79    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
-dgf_fetch                    29,522         -       -        -  2133         -        -         -        -       129    fail
+dgf_fetch                    29,522    37,959      20     32.7     0     219.2      8.0     908.9     23.6       145    pass
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
 dgf_rob                      33,523    49,740      12     48.0     0     253.5      8.7    1127.9     26.8       100    pass
@@ -284,7 +284,8 @@ The routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename
 and dgf_dcache from their last runs are proved equal to their RTL by ``make
 equiv EQ_ROUTED=1`` (41 s, 42 s, 41 s, 25 s, 50 s and 15 s with four
 threads), and so are those of dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch
-from their runs.
+from their runs. The routed netlist of dgf_fetch on the RTL that ships is
+proved in the same way (15 s with eight threads).
 
 dgf_lsu_storeset still stops in the final report with the 10 um halo. Of its
 510 violations, 494 are on M4 and M5 (252 spacing, 150 shorts, 104
@@ -296,16 +297,14 @@ clean. A trial run with the left and right port pins moved off M4 gave 512
 violations at the same places, so the cause lies at these macros' pins and
 not in the channel's ports.
 
-dgf_fetch, with the 10 um halo and 30% utilization, stops in detailed
-routing with 2,133 violations on the RTL that ships. On the RTL one term
-earlier, without the filter's clear on the commit flush, it finished
-routing with 846 violations at the macro pins and supply nets and stopped in
-the final report, and its routed netlist was proved equal to that RTL. On
-older RTL it ended with 521 violations, all of them at the M4 pin edges of fakeregfile_128x64 macros,
-508 at two of them (281 at the indirect table's macro, 227 at a bimodal
-table macro whose pins face the left edge of the core). The macro placer set
-several macros about 1 um apart, whatever the halo. A trial run with the 20 macros placed by hand
-in two rows of back-to-back pairs, every pin edge facing a channel of 16 um or
-more, ended with 1,526 violations, 1,514 of them at the pin edges of three
-of the eight macro columns, where the router found the pins closed in by
-obstructions and supply shapes. That placement was not kept.
+dgf_fetch has 17 fakeregfile_128x64 and three fakeregfile_32x46 macros. Each
+has all its signal pins in one column on M4. In fakeregfile_128x64 the
+column lies 24 nm from the ends of the macro's own M4 supply strips, so a
+via dropped onto a pin puts its M4 enclosure within spacing of a strip.
+After the macro placer has run, ``layout/macro_pins.tcl`` moves each macro
+sideways by at most half the M5 pitch, so that its pin column lies midway
+between two M5 tracks. No via then lands on a pin, and the router enters
+every pin on M4 from outside the macro. dgf_fetch gains 8,437 cells in
+layout, of which 3,297 are hold buffers. Its worst setup path at WC (219.2
+ps) runs from the training item of the write stage (``u_update.w_item``)
+into a BTB macro.
