@@ -767,8 +767,8 @@ EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_ports, whose job names no clock because the part has none), the
 times in the table. On the RTL that ships, the synthesized netlists of
 dgf_fetch and dgf_lsu were proved again (12 s and 84 s), and so was the
-routed netlist of dgf_fetch from its layout one term earlier, without the
-filter's clear on the commit flush (17 s). Both checks were also run once on a netlist with a planted fault,
+routed netlist of dgf_fetch from its layout on that RTL (15 s with eight
+threads, the time in the table). Both checks were also run once on a netlist with a planted fault,
 and both failed: the proof of dgf_dispatch's routed netlist with two output
 buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -839,7 +839,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_fetch
      - routed
-     - 57
+     - 15
      - equivalent
    * - dgf_icache
      - routed
