@@ -184,18 +184,21 @@ hold at BC by 124.4 ps on port paths, where output hold carried the slow
 corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_decode, dgf_intex and dgf_fpu were laid out last, one after the
-other with four threads each. dgf_decode's RTL has the fetch buffer's
-instruction start marks, set as each packet enters, and the fusion fit test
-of the immediates. dgf_intex's RTL has the ALU timing changes, and dgf_fpu's
-the FP rounding and FP add timing changes. The machine's load on its eight
-cores was between 4 and 50 during these runs. Before them, dgf_l2,
-dgf_rename and dgf_dcache were laid out one after the other with four
-threads each, on the RTL in which all three are split into modules and
-dgf_l2 drives its data banks from registers, with a load of about 70. The
-other rows come from earlier runs of this tree. Of those, dgf_lsu_storeset
-had one or two threads on a machine
-loaded far beyond its cores, and the others had three threads, with up to
+tree. dgf_rob and dgf_intex were laid out last, one after the other with
+four threads each, with a load of 4 or less on the eight cores. In their RTL
+a write of ``mbuserr`` by a CSR instruction keeps a bus error that arrives
+between the instruction's read and its write, and the ALU-BR pipe takes the
+CSR write intent from the rs1 field. Before them, dgf_decode and dgf_fpu were
+laid out one after the other with four threads each, while the machine's
+load on its eight cores was between 4 and 50. dgf_decode's RTL has the fetch
+buffer's instruction start marks, set as each packet enters, and the fusion
+fit test of the immediates, and dgf_fpu's the FP rounding and FP add timing
+changes. Earlier, dgf_l2, dgf_rename and dgf_dcache were laid out one
+after the other with four threads each, on the RTL in which all three are
+split into modules and dgf_l2 drives its data banks from registers, with a
+load of about 70. The other rows come from earlier runs of this tree. Of
+those, dgf_lsu_storeset had one or two threads on a machine loaded far
+beyond its cores, and the others had three threads, with up to
 five layout and proof runs sharing three cores. The runtimes therefore say
 little.
 
@@ -204,12 +207,12 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    36,606    43,547       0     45.5     0     321.2      7.9    1149.4     50.4        79    pass
+dgf_intex                    36,641    43,633       0     45.6     0     313.2      7.7    1152.1     45.8        73    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
 dgf_fetch                    29,522         -       -        -  2133         -        -         -        -       129    fail
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
-dgf_rob                      33,523    49,740      12     48.0     0     253.5      8.7    1127.9     26.8       100    pass
+dgf_rob                      33,352    47,752      12     47.3     0     456.4      7.2    1219.1     24.2        96    pass
 dgf_dcache                   21,567    33,777      19     43.4     0     514.9      9.3    1295.1     45.1       265    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
@@ -267,12 +270,17 @@ virtual clock. Its worst setup path at WC (253.3 ps, against 56.9 ps in
 that run) runs from the D2 register of the slots (``d2_slots``) to the
 output register ``out_offset``.
 
-dgf_intex gains 7,005 cells in layout, of which 3,317 are hold buffers. Its
-worst setup path at WC (381.2 ps) runs from the ``wb_fp1_int.valid`` input
-to the write-back register ``wb_data_q``. The synthesis of the same run,
-with ideal clocks and wires estimated by fan-out before any repair, put its
-worst slack at -143.0 ps, on the ALU0 write-back from
+dgf_intex gains 6,992 cells in layout, of which 3,363 are hold buffers. Its
+worst setup path at WC (313.2 ps) runs from the ``exec_alu1.src1_bypass``
+input to the write-back register ``wb_data_q``. The synthesis of the same
+run, with ideal clocks and wires estimated by fan-out before any repair, put
+its worst slack at -109.5 ps, on the ALU0 write-back from
 ``exec_alu0.uop`` into ``wb_data_q``.
+
+dgf_rob gains 14,400 cells in layout, of which 7,856 are hold buffers. Its
+worst setup path at WC (456.4 ps) runs from the
+``fence.side_effect_pending`` input to the flush register
+``u_commit.flush_stage_pc``. Its synthesis met the clock by 11.4 ps.
 
 dgf_fpu gains 4,267 cells in layout, of which 2,228 are hold buffers. Its
 worst setup path at WC (208.8 ps) runs inside the FP divider, from

@@ -766,9 +766,9 @@ st queue were not checked in those runs, nor were those of dgf_lsu.
 ``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
 runs the macros saw unknown controls at 188 edges in reset and none after
 it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
-netlists were proved again (838 s and 367 s, the times in the table), and
-so were the routed netlists of this tree's layouts of dgf_intex (148 s,
-with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
+netlists were proved again (838 s, and 367 s for dgf_fpu, the time in the
+table), and so were the routed netlists of this tree's layouts of dgf_intex
+(148 s, with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
 queues (budgets of 300 s and 600 s), and ``make gls`` passed again
 with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). That core held the
@@ -790,9 +790,9 @@ and the fusion fit test (119 s, the time in the table). dgf_decode was
 then laid out on that RTL, and its routed netlist was proved with four
 threads (41 s, the time in the table). dgf_intex with the ALU timing
 changes and dgf_fpu with the FP rounding and FP add timing changes were
-laid out again in the same way, and their routed netlists were proved (42 s
-and 41 s, the times in the table). The parts of dgf_issue and dgf_lsu laid
-out on this tree's RTL (the third results table of the implementation
+laid out again in the same way, and their routed netlists were proved (42 s,
+and 41 s for dgf_fpu, the time in the table). The parts of dgf_issue and
+dgf_lsu laid out on this tree's RTL (the third results table of the implementation
 chapter) were proved one at a time by ``make equiv EQ_ROUTED=1
 EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_queue_alu0), 14 s (dgf_issue_queue_st), 10 s
@@ -804,9 +804,14 @@ EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 times in the table. On the RTL that ships, the synthesized netlists of
 dgf_fetch and dgf_lsu were proved again (12 s and 84 s), and so was the
 routed netlist of dgf_fetch from its layout one term earlier, without the
-filter's clear on the commit flush (17 s). Both checks were also run once on a netlist with a planted fault,
-and both failed: the proof of dgf_dispatch's routed netlist with two output
-buffers swapped ended not equivalent, and ``make gls`` with two bits of
+filter's clear on the commit flush (17 s). On the RTL in which a write of
+``mbuserr`` keeps a bus error that arrives between the CSR instruction's read
+and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
+field, the synthesized netlists of dgf_rob and dgf_intex were proved again
+with four threads (12 s and 25 s), and so were the routed netlists of their
+layouts on that RTL (9 s and 22 s), the times in the table. Both checks
+were also run once on a netlist with a planted fault, and both failed: the
+proof of dgf_dispatch's routed netlist with two output buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
 .. list-table::
@@ -843,7 +848,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_intex
      - synthesized
-     - 838
+     - 25
      - equivalent
    * - dgf_fpu
      - synthesized
@@ -871,7 +876,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_rob
      - synthesized
-     - 53
+     - 12
      - equivalent
    * - dgf_fetch
      - routed
@@ -895,7 +900,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_intex
      - routed
-     - 42
+     - 22
      - equivalent
    * - dgf_fpu
      - routed
@@ -915,7 +920,7 @@ buffers swapped ended not equivalent, and ``make gls`` with two bits of
      - equivalent
    * - dgf_rob
      - routed
-     - 83
+     - 9
      - equivalent
    * - dgf_issue_queue_alu0
      - routed
