@@ -328,10 +328,11 @@ module dgf_lsu_load
   logic dc1_live;
   verdict_t verdict;
   paddr_t paddr;
-  logic access_misaligned;
   logic head_ok;
   logic set_wait;
   logic dc1_named;
+  // an io access that is misaligned, split or an lr faults, decided a stage early
+  logic dc1_io_refused;
   sq_id_t dc1_named_sq;
   sq_id_t dc2_named_sq;
   logic dc2_named_seen;
@@ -343,6 +344,8 @@ module dgf_lsu_load
     else dc1.valid <= ag_live;
     dc1[$bits(stage_t)-2:0] <= ag[$bits(stage_t)-2:0];
     dc1_named               <= named_valid && (ag.pass == PASS_NORMAL);
+    dc1_io_refused          <= misaligned(ag.vaddr[2:0], ag.size) || ag.lr ||
+        (ag.pass != PASS_NORMAL);
     dc1_named_sq            <= named_sq;
   end
 
@@ -356,7 +359,6 @@ module dgf_lsu_load
   assign tlb_vpn = dc1.access[VADDR_W-1:PAGE_OFFSET_W];
   assign tlb_oldest = head_valid && (head == dc1.rob);
   assign paddr = {tlb_ppn, dc1.access[PAGE_OFFSET_W-1:0]};
-  assign access_misaligned = misaligned(dc1.vaddr[2:0], dc1.size);
   assign head_ok = head_valid && (head == dc1.rob) && (sq_head == dc1.sq) && head_idle;
   // only the store that the predictor names holds the load back
   assign set_wait = dc1_named && sq_before(
@@ -375,7 +377,7 @@ module dgf_lsu_load
         verdict.reason = WAIT_TLB;
       end else if (tlb_page_fault || tlb_access_fault) begin
         verdict.fault = 1'b1;
-      end else if (tlb_io && (access_misaligned || dc1.lr || dc1.pass != PASS_NORMAL)) begin
+      end else if (tlb_io && dc1_io_refused) begin
         verdict.fault = 1'b1;
       end else if (tlb_io || dc1.lr) begin
         verdict.head_op = 1'b1;

@@ -327,6 +327,7 @@ module dgf_lsu_sq
   end
 
   // upper pages: a store takes the last free one only as the oldest store without an address
+  logic [SQ_DEPTH-1:0] frontier_at;
   logic [$clog2(UPPER_PAGES+1)-1:0] upper_free_count;
   logic upper_take;
   logic [UPPER_PAGE_W-1:0] upper_index;
@@ -343,7 +344,7 @@ module dgf_lsu_sq
   end
 
   function automatic logic upper_room(sq_idx_t index);
-    return (upper_free_count >= 2) || ((upper_free_count != 0) && (frontier.idx == index));
+    return (upper_free_count >= 2) || ((upper_free_count != 0) && frontier_at[index]);
   endfunction
 
   logic upper_kept;
@@ -644,15 +645,25 @@ module dgf_lsu_sq
       restore_sq.idx, head_id
   ) == restore_sq);
 
-  // ordering frontier: the oldest store whose address is unknown, else the tail
+  // Ordering frontier: the oldest store whose address is unknown, else the tail. Its entry is
+  // also kept decoded, which keeps the index compare off the retry pick.
   always_ff @(posedge clk) begin
-    logic [SQ_DEPTH-1:0] unknown;
-    logic [SQ_DEPTH-1:0] first;
+    logic   [SQ_DEPTH-1:0] unknown;
+    logic   [SQ_DEPTH-1:0] first;
+    sq_id_t                rest;
     unknown = valid & ~addr_valid & ~stale;
     first   = sq_first_from(unknown, head_id.idx);
-    if (!rst_n) frontier <= '0;
-    else if (|unknown) frontier <= sq_entry_id(sq_encode(first), head_id);
-    else frontier <= (flush || kill_valid) ? tail_next : tail_id;
+    rest    = (flush || kill_valid) ? tail_next : tail_id;
+    if (!rst_n) begin
+      frontier    <= '0;
+      frontier_at <= SQ_DEPTH'(1);
+    end else if (|unknown) begin
+      frontier    <= sq_entry_id(sq_encode(first), head_id);
+      frontier_at <= first;
+    end else begin
+      frontier    <= rest;
+      frontier_at <= SQ_DEPTH'(1) << rest.idx;
+    end
   end
 
   // load search, DC1. The upper doubleword of a split store is the next one of its page, or
