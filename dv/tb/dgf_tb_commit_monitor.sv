@@ -573,8 +573,12 @@ module dgf_tb_commit_monitor
       end else if (!failed) begin
         for (int slot = 0; slot < Slots; slot++) begin
           if (retire.valid[slot] && trace_on) begin
-            $display("trace %0d slot %0d pc %016h insn %08h%s", cycle, slot, retire.pc[slot],
-                     retire.insn[slot], retire.fused[slot] ? " fused" : "");
+            $display("trace %0d slot %0d pc %016h insn %08h%s%s%s", cycle, slot, retire.pc[slot],
+                     retire.insn[slot], retire.fused[slot] ? " fused" : "",
+                     retire.rd_valid[slot] ? $sformatf(" %s%0d %016h", retire.rd_fp[slot] ? "f" : "x",
+                                                      retire.rd[slot], retire.rd_value[slot]) : "",
+                     retire.csr_valid[slot] ? $sformatf(" csr %03h %016h", retire.csr_addr[slot],
+                                                       retire.csr_value[slot]) : "");
           end
           if (retire.valid[slot] && !failed) check_slot(slot);
         end
