@@ -267,6 +267,18 @@ module dgf_tb_commit_monitor
     end
   endfunction
 
+  // An error that arrives in a CSR write's window while VALID was set at its read only sets
+  // OVERFLOW in the written value. The model takes it that way when the written value is its own
+  // with OVERFLOW added and a write error is still queued.
+  function automatic void keep_overflow(logic [63:0] seen);
+    logic [63:0] model;
+    model = dgf_ref_read_csr(int'(CsrMbuserr));
+    if (write_errors.size() != 0 && !seen[63] && !model[59] && seen == (model | 64'd1 << 59)) begin
+      void'(dgf_ref_write_csr(int'(CsrMbuserr), seen));
+      void'(write_errors.pop_front());
+    end
+  endfunction
+
   // interrupt pending bits as the core may have seen them
   function automatic logic [63:0] pending_lines();
     logic [63:0] mip;
@@ -454,6 +466,7 @@ module dgf_tb_commit_monitor
     // csr write; counters and pending bits move under the model's feet
     if (retire.csr_valid[slot] && retire.csr_addr[slot] == CsrMbuserr) begin
       apply_write_errors(1'b1, retire.csr_value[slot]);
+      keep_overflow(retire.csr_value[slot]);
     end
     if (retire.csr_valid[slot] && retire.csr_addr[slot] != CsrMip &&
         retire.csr_addr[slot] != CsrSip && retire.csr_addr[slot][11:5] != CsrCounters) begin
