@@ -664,6 +664,40 @@ writes its CSR in one atomic step. These programs check both.
        the first swap. Exactly one of the two reads must hold the record
        (VALID, kind 2, address 0x240, OVERFLOW clear). Spike has no
        ``mbuserr``, so it runs on the core only.
+   * - ``core_csr_zero_forms``
+     - The source register is zeroed by each form that rename may take as
+       a zero idiom or a move of ``x0`` (``addi``, ``c.li``, ``add``,
+       ``c.mv``, ``xor``, ``sub``, ``subw``, ``and``, ``or``, ``andi``,
+       ``c.andi``, ``c.sub``, ``c.xor``, ``addiw``, ``sltiu``, ``add.uw``,
+       ``sh2add`` and the ``lui``/``addi`` and shift/add pairs) before a
+       ``csrrs`` or ``csrrc`` of a read-only CSR, which must trap with
+       ``mcause`` 2 and the encoding in ``mtval``. The same forms before
+       ``fflags``, ``frm`` and ``fcsr`` must make FS Dirty from Clean and
+       keep the values, and before ``mip`` and ``sip`` must keep SSIP and
+       STIP. ``csrrsi`` and ``csrrci`` with uimm 0 and the ``x0`` forms must
+       leave FS Clean and read-only CSRs untrapped, and a nonzero uimm on a
+       read-only CSR must trap. S-mode and U-mode cases are decided by
+       privilege or by ``mcounteren`` and ``scounteren``. It also passes on
+       Spike.
+   * - ``core_mbuserr_rmw_race``
+     - The sweep of ``core_mbuserr_write_race`` with ``csrrs`` (mask bit
+       45, which reads 0), ``csrrc`` of all bits and of VALID alone,
+       ``csrrci`` with 31, ``csrrwi`` with 5, and the forms that do not
+       write (``csrrs`` and ``csrrc`` with ``x0``, ``csrrsi`` with 0). A
+       writing form that read the record must leave its fields with VALID
+       clear, one that did not must leave the record, and a form that does
+       not write must leave the record in place. A record that arrived
+       long before is read once and cleared by a swap.
+   * - ``core_mbuserr_double_race``
+     - Two failed stores (0x240, then 0x248) sweep across the swap. The
+       first is kept with OVERFLOW for the second. When the first was read
+       and the second arrived in the window, OVERFLOW alone is left after
+       the write.
+   * - ``core_mbuserr_irq_race``
+     - The sweep with the bus-error interrupt enabled. Each record must be
+       found once, by the swap or by the handler, whose ``mcause`` must be
+       8000_0000_0000_0010, and nothing may be left pending. A record shows
+       in ``mip`` bit 16 until it is swapped out.
 
 Interrupts at the head
 ----------------------
