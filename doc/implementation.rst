@@ -229,7 +229,10 @@ was laid out with four threads by ``make pnr PNR_UNITS=<part> NPROC=4``,
 one at a time, while a CI run held the load of the eight cores between 40
 and 60, and its routed netlist was then proved by ``make equiv EQ_ROUTED=1
 EQ_UNITS=<part>``. The proof column gives that run's time, and a part passes
-only when both the layout and the proof pass.
+only when both the layout and the proof pass. dgf_lsu_load and dgf_lsu_sq
+were laid out again on the RTL that ships, in which the load pipe registers
+its refusal of I/O accesses a stage early and the store queue keeps its
+ordering frontier decoded, with four threads on a lightly loaded machine.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 Part                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Proof (s)  Result
@@ -245,9 +248,9 @@ dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7  
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          6    pass
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
-dgf_lsu_load                  4,949    10,518       0     67.5     0     100.5      9.1     793.2     52.2        87          3    pass
+dgf_lsu_load                  4,954    10,526       0     68.1     0     159.2      9.5     823.3     53.6        50          2    pass
 dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
-dgf_lsu_sq                   43,828    54,321       0     46.4     0     127.5      7.8     797.5     55.5       266         43    pass
+dgf_lsu_sq                   44,159    54,577       0     46.3     0     127.9      9.2     802.4     59.8       131         15    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 dgf_issue_ports has no clock, so its proof job names none.

@@ -808,7 +808,7 @@ with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
 macro controls at 188 edges in reset and none after it). That core held the
 integer and FP timing changes but not the other changes of this release.
 On the netlist of the RTL that ships, ``make gls`` passed with ``ecall``
-(3,552 cycles compared, the netlist out of reset after 16 cycles, unknown
+(3,606 cycles compared, the netlist out of reset after 16 cycles, unknown
 macro controls at 194 edges in reset and none after it).
 On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
 dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
@@ -832,13 +832,14 @@ EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
 (dgf_issue_queue_alu0), 14 s (dgf_issue_queue_st), 10 s
 (dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1),
 13 s (dgf_issue_queue_alubr), 7 s (dgf_issue_queue_muldiv), 6 s
-(dgf_issue_queue_fp1), 2 s (dgf_issue_slots), 12 s (dgf_lsu_dtlb), 3 s
-(dgf_lsu_load, with the LR fault on I/O), 17 s (dgf_lsu_lq), 43 s (dgf_lsu_sq) and 6 s
+(dgf_issue_queue_fp1), 2 s (dgf_issue_slots), 12 s (dgf_lsu_dtlb), 17 s
+(dgf_lsu_lq) and 6 s
 (dgf_issue_ports, whose job names no clock because the part has none), the
 times in the table. On the RTL that ships, the synthesized netlists of
-dgf_fetch and dgf_lsu were proved again (12 s and 84 s), and so was the
-routed netlist of dgf_fetch from its layout on that RTL (15 s with eight
-threads, the time in the table). On the RTL in which a write of
+dgf_fetch and dgf_lsu were proved again (12 s and 34 s), and so were the
+routed netlists of dgf_fetch (15 s with eight threads), dgf_lsu_load (2 s)
+and dgf_lsu_sq (15 s) from their layouts on that RTL, the times in the
+table. On the RTL in which a write of
 ``mbuserr`` keeps a bus error that arrives between the CSR instruction's read
 and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
 field, the synthesized netlists of dgf_rob and dgf_intex were proved again
@@ -890,7 +891,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_lsu
      - synthesized
-     - 188
+     - 34
      - equivalent
    * - dgf_dcache
      - synthesized
@@ -1002,7 +1003,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_lsu_load
      - routed
-     - 3
+     - 2
      - equivalent
    * - dgf_lsu_lq
      - routed
@@ -1010,5 +1011,5 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_lsu_sq
      - routed
-     - 43
+     - 15
      - equivalent

@@ -154,7 +154,7 @@ $(TESTS_BUILD):
 # checked too.
 SPIKE ?= $(shell $(PYTHON) -c "import os, riscv; print(os.path.join(os.path.dirname(riscv.__file__), 'data', 'bin', 'spike'))" 2>/dev/null)
 SPIKE_TIMEOUT ?= 60
-SPIKE_FLAGS := --isa=rv64imafdc_zicsr_zifencei_zba_zbb \
+SPIKE_FLAGS := --isa=rv64imafdc_zicsr_zifencei_zicntr_zba_zbb \
   -m0x80000000:0x10000000,0x10000000:0x2000 \
   --pmpregions=16 --pmpgranularity=4096 --dtb=$(TESTS_BUILD)/spike.dtb
 
