@@ -81,45 +81,45 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 215 of 219 pass; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_csr_zero_idiom), each excused only for the failure line that its entry names | all | `make test` |
-| IPC over the eight integer kernels, warm caches, from the core's counters | 1.10 (sort 0.66, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.28, matmul 2.67, sieve 1.63), from the warm pass of each kernel in `make measure`, on this tree before the last RTL changes of this release were merged | at least 1.4 | `make measure` |
-| Dependent load chain (load-to-use) | 4.00 cycles a load, on this tree before the last RTL changes of this release were merged | 4 | `make measure` |
-| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 14.4 over 1,076 mispredicts, and 14.4 over the 351 whose branch had its operands ready at dispatch, on this tree before the last RTL changes of this release were merged | at most 13 in the best case | `make measure` (mispredict_latency) |
-| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles), on this tree before the last RTL changes of this release were merged; the loop's closing branch takes the rest | 4 | `make measure` |
-| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle, on this tree before the last RTL changes of this release were merged | at most 3, the bound of the three ALU pipes | `make measure` |
-| Loop of one fetch block, and matmul's inner loop | 1.35 cycles a round for the loop inside one block of straddle_loop, and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles), both on this tree before the last RTL changes of this release were merged. On the core the one-block loop takes 1,008 cycles for 1,000 rounds in core_ubtb_loop_rate and 993 in core_ubtb_loop_counts, and the loop of two blocks 2,001 for 1,000 rounds, each the difference of a long and a short run. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate, core_ubtb_loop_counts) |
-| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.35 with the branch inside one block | none stated | `make measure` |
-| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls), on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
-| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.0% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache, on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
+| Tests, including every program on the core with each retired instruction compared | 221 of 224 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
+| IPC over the eight integer kernels, warm caches, from the core's counters | 1.11 (sort 0.65, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.22, matmul 2.68, sieve 1.88), from the warm pass of each kernel in `make measure` | at least 1.4 | `make measure` |
+| Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
+| Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 12.8 over 1,067 mispredicts, and 12.1 over the 164 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
+| Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles); the loop's closing branch takes the rest | 4 | `make measure` |
+| Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle | at most 3, the bound of the three ALU pipes | `make measure` |
+| Loop of one fetch block, and matmul's inner loop | 1.34 cycles a round for the loop inside one block of straddle_loop, and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles). On the core the one-block loop takes 1,008 cycles for 1,000 rounds in core_ubtb_loop_rate and 993 in core_ubtb_loop_counts, and the loop of two blocks 2,001 for 1,000 rounds, each the difference of a long and a short run. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate, core_ubtb_loop_counts) |
+| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.34 with the branch inside one block | none stated | `make measure` |
+| Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls) | none stated | `make measure` |
+| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.1% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
-| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI; on this tree before the last RTL changes of this release were merged | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 498,443 (156 macros), 1,557 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -672.5 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
+| Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI | none stated | `make measure` |
+| Core cells after synthesis, SRAM macros excluded | 499,706 (156 macros), 294 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -261.6 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_intex with the ALU timing changes, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 381.2, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.1, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_rob and dgf_intex, with the interrupt gate and the SEIP change, pass on the RTL that ships (worst setup slack at WC 253.5 and 321.2 ps, worst hold slack at BC 8.7 and 7.9 ps) and their routed netlists are proved. dgf_fetch fails at its macros' pins: on the RTL that ships the router stops in detailed routing with 2,133 violations, and on the RTL one term earlier (without the filter's clear on the commit flush) it finished routing with 846. On this tree's RTL, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load (with the LR fault on I/O), dgf_lsu_lq and dgf_lsu_sq pass with every net routed, no DRC violation and no negative slack (worst setup slack at WC 100.5 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps). With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's and dgf_lsu's on the RTL that ships, dgf_intex's, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_rob, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_intex after the ALU timing changes, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq on this tree's RTL, and dgf_fetch's on the RTL one term earlier (the RTL that ships has no routed netlist of dgf_fetch, because its layout stopped in detailed routing); the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
-| Gate-level test of the synthesized core from unknown values | passes on ecall (3,552 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 456.4 and 313.2 ps, worst hold slack at BC 8.0, 7.2 and 7.7 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_sq pass on the RTL that ships (worst setup slack at WC 159.2 and 127.9 ps, worst hold slack at BC 9.5 and 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_sq on the RTL that ships, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
 
 ### Dispatch slots by kernel
 
-Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of every kernel ran with the same cycles and instructions, and the classes of each kernel add up to exactly four times its cycles. The runs were made on this tree before the last RTL changes of this release were merged.
+Each kernel's measured window, as a share of four slots a cycle (`make measure`, events 30 to 47 in `doc/csr.rst`). Squashed slots are filled slots less committed macro-ops. All four turns of every kernel ran with the same cycles and instructions, and the classes of each kernel add up to exactly four times its cycles.
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| sort | 53,976 | 0.66 | 37.2% | 20.6% | 33.0% | 24.9% | 0.0% | 4.9% (ST 4.3%, LD 0.5%, ALU-BR 0.1%) | 81.2 |
+| sort | 54,939 | 0.65 | 37.3% | 21.0% | 33.6% | 24.0% | 0.0% | 5.1% (ST 4.4%, LD 0.6%, ALU-BR 0.1%) | 84.1 |
 | crc32 | 16,433 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.2% (ALU0 52.7%, ALU1 9.2%, ALU-BR 0.2%, ST 0.1%) | 0.3 |
-| matmul | 22,054 | 2.67 | 75.7% | 8.8% | 13.5% | 10.7% | 0.0% | 0.2% (LD 0.1%) | 7.2 |
-| list | 21,958 | 1.28 | 32.1% | 0.2% | 0.2% | 4.6% | 0.0% | 63.1% (LD 59.3%, ALU1 2.7%, ALU0 0.8%, ALU-BR 0.1%) | 0.2 |
-| strsearch | 48,479 | 1.03 | 45.8% | 20.1% | 13.3% | 15.8% | 0.0% | 25.1% (ALU-BR 9.8%, LD 8.7%, ALU0 4.3%, SQ 1.1%, ALU1 0.9%, branch records 0.3%) | 18.4 |
-| hash | 89,498 | 0.84 | 44.3% | 23.4% | 21.2% | 29.3% | 0.0% | 5.1% (ALU-BR 2.8%, SQ 1.6%, ST 0.3%, ALU0 0.3%) | 38.9 |
-| sieve | 29,944 | 1.63 | 41.4% | 0.8% | 1.2% | 32.4% | 0.0% | 25.0% (branch records 13.6%, SQ 11.3%) | 1.2 |
-| fsm | 49,368 | 1.00 | 43.1% | 18.5% | 22.8% | 24.6% | 0.0% | 9.5% (ST 9.1%, ALU-BR 0.2%, branch records 0.2%) | 33.5 |
+| matmul | 21,984 | 2.68 | 75.7% | 8.7% | 11.8% | 12.3% | 0.0% | 0.2% (LD 0.1%) | 7.2 |
+| list | 22,990 | 1.22 | 30.7% | 0.2% | 0.2% | 4.4% | 0.0% | 64.7% (LD 61.5%, ALU0 3.2%, ALU-BR 0.1%) | 0.2 |
+| strsearch | 48,513 | 1.03 | 45.7% | 20.0% | 13.3% | 15.8% | 0.0% | 25.2% (ALU-BR 9.8%, LD 8.9%, ALU0 4.2%, SQ 1.4%, ALU1 0.9%) | 18.4 |
+| hash | 89,323 | 0.84 | 45.2% | 24.3% | 21.4% | 27.5% | 0.0% | 5.9% (ALU-BR 3.6%, SQ 1.6%, ST 0.3%, ALU0 0.3%, ALU1 0.1%) | 38.9 |
+| sieve | 25,881 | 1.88 | 47.9% | 0.9% | 1.4% | 37.7% | 0.0% | 13.0% (SQ 12.9%, branch records 0.1%) | 1.1 |
+| fsm | 49,257 | 1.00 | 43.3% | 18.6% | 22.6% | 24.5% | 0.0% | 9.6% (ST 9.3%, ALU-BR 0.3%) | 33.3 |
 
-A group that finds both ALU twins full is counted against ALU0, the first queue checked. No kernel lost a slot to the ROB, the LQ, free registers or checkpoints. The known issues give the cause of each kernel's largest loss.
+A group that finds both ALU twins full is counted against ALU0, the first queue checked. No kernel lost a slot to the ROB, the LQ or checkpoints, and only matmul lost any to free registers (14 slots). The known issues give the cause of each kernel's largest loss.
 
 ### Area and timing by unit
 
@@ -133,48 +133,48 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
-| dgf_intex | 36,606 | 0 | 40,000 | -58.9 |
+| dgf_intex | 36,641 | 0 | 40,000 | -109.5 |
 | dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
-| dgf_lsu | 96,043 | 6 | 45,000 | -251.3 |
+| dgf_lsu | 97,205 | 6 | 45,000 | -42.9 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
-| dgf_rob | 33,523 | 12 | 40,000 | -55.2 |
+| dgf_rob | 33,352 | 12 | 40,000 | 11.4 |
 
 The ten worst failing path groups of the whole core in its last run, on the RTL that ships, by the register at the end point (`make synth`, whole core, ideal wires):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_fpu.u_fp1.u_div.sum_q` | -672.5 | 62 |
-| `u_fpu.u_fp1.u_div.carry_q` | -643.5 | 58 |
-| `u_dcache.prefetch.useful_count` | -524.2 | 5 |
-| `u_dcache.head.ptw_waiting` | -520.1 | 2 |
-| `u_dcache.head.ptw_wait_mshr` | -517.4 | 8 |
-| `u_dcache.drain.failed` | -499.1 | 1 |
-| `u_dcache.head.head_wait_mshr` | -482.4 | 4 |
-| `u_dcache.drain.blocked_on` | -480.7 | 4 |
-| `u_dcache.head.head_waiting` | -480.3 | 1 |
-| `u_dcache.miss.prefetch` | -467.9 | 10 |
+| `u_issue.g_queue.u_queue.src_q` | -261.6 | 478 |
+| `u_fpu.u_fma.s4_sum_q` | -215.9 | 165 |
+| `u_fpu.u_fp1.u_div.sum_q` | -208.8 | 60 |
+| `u_issue.g_queue.u_queue.free` | -208.1 | 3 |
+| `u_issue.g_queue.u_queue.swap_q` | -204.2 | 1 |
+| `u_rob.u_commit.free` | -191.9 | 5 |
+| `u_rob.u_commit.head_valid` | -164.3 | 1 |
+| `u_decode.out_ops` | -164.0 | 616 |
+| `u_fpu.u_fp1.u_div.carry_q` | -154.1 | 54 |
+| `u_fpu.u_fma.out_data` | -152.1 | 44 |
 
 ## Known issues
 
 Each line names a failing target, a missed figure or a feature not yet built, with its reason.
 
-- The IPC over the integer kernels is 1.10 against the target of 1.4 (`make measure`, on this tree before the last RTL changes of this release were merged). This is the third attempt at the figure. The largest loss of each kernel, by the slot events (table above), and its cause:
-  - sort (0.66): 33.0% of its slots are empty after a redirect and 20.6% are squashed, with 81.2 mispredicts a thousand instructions on its data-dependent compares.
-  - hash (0.84): 29.3% empty, with 21.2% empty after a redirect and 23.4% squashed at 38.9 mispredicts a thousand instructions. That the plain empty slots are the refill of the front end after each redirect is inferred, not counted.
-  - fsm (1.00): 24.6% empty and 22.8% empty after a redirect, with 18.5% squashed at 33.5 mispredicts a thousand instructions on its input-dependent state branches. The plain empty slots are taken to be the front end's refill, as for hash (inferred). It also loses 9.1% to the ST queue, which takes one store a cycle.
-  - strsearch (1.03): 15.8% empty and 13.3% empty after a redirect, with 20.1% squashed at 18.4 mispredicts a thousand instructions. ALU-BR (9.8%) and LD (8.7%) follow, from the compare-and-branch and the byte load of its inner loop (inferred from the code).
-  - crc32 (1.12): 52.7% blocked on ALU0 and 9.2% on ALU1, with no mispredicts and no D-cache misses in the window. The ALU queues fill behind the loop-carried chain through the table load (inferred from the code).
-  - list (1.28): 59.3% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
-  - sieve (1.63): 32.4% empty, then 13.6% waiting for the branch record queue and 11.3% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while the loop of one fetch block runs at about two cycles a round (inferred from the micro-BTB's loop rate below).
-  - matmul (2.67): 13.5% empty after a redirect, 10.7% empty and 8.8% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
-- A loop of one fetch block takes 1.35 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`), both on this tree before the last RTL changes of this release were merged. This is the second attempt at these figures. The one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, whose count differs between runs and with where the code lies: the difference of a long and a short run of 1,000 rounds is 1,008 cycles in core_ubtb_loop_rate, within its range of 1,000 to 1,016, and 993 for the same loop after the same warm-up in core_ubtb_loop_counts, which does not check it. The loop of two blocks takes 2,001 cycles for 1,000 rounds in core_ubtb_loop_counts, within its range of 2,000 to 2,016. matmul loses the rest to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions). core_ubtb_disagree fails its CHECK 14 on its ring of 24 single-jump blocks, 508 cycles for 480 blocks against at most 504, where the long run sees 15 more overrides by P2 than the short one. core_ubtb_false_taken fails its CHECK 17: once its branch is no longer taken, the long run of its loop sees 20 fewer overrides by P2 than the short one, against at most 16 either way, while its checks 15, 16 and 18 pass (the loop runs as fast as a fresh copy of it). Both tests are listed in `dv/known_failures.txt`, each for that check alone.
-- straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.35), because the micro-BTB holds no straddling branch (`make measure`).
+- The IPC over the integer kernels is 1.11 against the target of 1.4 (`make measure`). This is the third attempt at the figure. The largest loss of each kernel, by the slot events (table above), and its cause:
+  - sort (0.65): 33.6% of its slots are empty after a redirect and 21.0% are squashed, with 84.1 mispredicts a thousand instructions on its data-dependent compares.
+  - hash (0.84): 27.5% empty, with 21.4% empty after a redirect and 24.3% squashed at 38.9 mispredicts a thousand instructions. That the plain empty slots are the refill of the front end after each redirect is inferred, not counted.
+  - fsm (1.00): 24.5% empty and 22.6% empty after a redirect, with 18.6% squashed at 33.3 mispredicts a thousand instructions on its input-dependent state branches. The plain empty slots are taken to be the front end's refill, as for hash (inferred). It also loses 9.3% to the ST queue, which takes one store a cycle.
+  - strsearch (1.03): 15.8% empty and 13.3% empty after a redirect, with 20.0% squashed at 18.4 mispredicts a thousand instructions. ALU-BR (9.8%) and LD (8.9%) follow, from the compare-and-branch and the byte load of its inner loop (inferred from the code).
+  - crc32 (1.12): 52.7% blocked on ALU0 and 9.2% on ALU1, with 6 mispredicts and one D-cache miss in the window. The ALU queues fill behind the loop-carried chain through the table load (inferred from the code).
+  - list (1.22): 61.5% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
+  - sieve (1.88): 37.7% empty, then 12.9% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while its loop of one fetch block runs (inferred, not counted).
+  - matmul (2.68): 12.3% empty, 11.8% empty after a redirect and 8.7% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
+- A loop of one fetch block takes 1.34 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. The one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, whose count differs between runs and with where the code lies: the difference of a long and a short run of 1,000 rounds is 1,008 cycles in core_ubtb_loop_rate, within its range of 1,000 to 1,016, and 993 for the same loop after the same warm-up in core_ubtb_loop_counts, which does not check it. The loop of two blocks takes 2,001 cycles for 1,000 rounds in core_ubtb_loop_counts, within its range of 2,000 to 2,016. matmul loses the rest to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions). core_ubtb_disagree fails its CHECK 14 on its ring of 24 single-jump blocks, 508 cycles for 480 blocks against at most 504, where the long run sees 15 more overrides by P2 than the short one. core_ubtb_false_taken fails its CHECK 17: once its branch is no longer taken, the long run of its loop sees 20 fewer overrides by P2 than the short one, against at most 16 either way, while its checks 15, 16 and 18 pass (the loop runs as fast as a fresh copy of it). Both tests are listed in `dv/known_failures.txt`, each for that check alone.
+- straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.34), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 498,443 cells in the last run of `make synth`, 1,557 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by up to about 3,500 cells: the previous RTL, without this release's interrupt-gate and SEIP changes, gave 501,003, and other runs of nearly the same RTL 499,384, 501,907 and 502,929. The area target is therefore met in this run only by less than that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,043 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 672.5 ps in the last run, led by the FP divider's iteration (-672.5 and -643.5 ps) and the D-cache's miss and drain control (-524.2 to -467.9), table above. In the run before it, on the RTL without this release's interrupt-gate and SEIP changes, the core missed by 431.9 ps and the worst groups were the issue queues' free entries and age swap (-431.9 and -422.4 ps), the FMA's fourth stage (-342.9), the FP divider's iteration (-231.8), decode's output registers (-206.6), the L2 TLB's valid bits (-174.5) and fp1's rounding register (-160.4). Which groups lead changes from run to run on nearly the same RTL: the run without the filter's clear on the commit flush missed by 418.2 ps, led by the ROB's event and done registers (-418.2 and -325.1). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 58.9 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state), dgf_rob by 55.2 ps (the commit flush target) and dgf_lsu by 251.3 ps (the store-address pipe's register `u_sta.sa1`, from the store queue's head ROB id, and the head's side-effect flag at -148.4), dgf_lsu having missed by 68.6 ps before the side-effect flag's change, although each unit that `make pnr` passes meets the clock at both corners after layout. Results of one unit vary by up to about 140 ps between runs after changes elsewhere in it, and whole-core runs by more, because synthesis trades spare time for area against its own layout estimate. This is the second round of timing fixes on the whole core, and the figure is listed here as missed.
+- The core is 499,706 cells in the last run of `make synth`, 294 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by several thousand cells. With and without the three function-preserving LSU timing changes, in each combination, the core gave 497,135 to 502,623 cells, the latter with all three of them. The area target is therefore met in this run only by less than that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (97,205 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 261.6 ps in the last run, led by the issue queues' source state (-261.6 ps), the FMA's fourth stage (-215.9), the FP divider's iteration (-208.8) and the issue queues' free entries and age swap (-208.1 and -204.2), table above. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead: the same RTL always gives the same figure, but the RTL before this release's interrupt-gate, SEIP, side-effect, filter and LR-fault changes gave -305.8 ps, all five changes together -672.5 ps, each of them left out in turn -320.5 to -399.6 ps, and the mends of mbuserr and of the CSR write intent alone -299.2 ps. Of the LSU timing changes, registering the load pipe's I/O refusal a stage early and keeping the store queue's ordering frontier decoded were kept (-261.6 ps); the LR's own side-effect flag as well gave -579.5 ps and 502,623 cells, and was left out. One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 109.5 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 42.9 ps, against its earlier figure of 0.7 ps, on the same output path from the load queue's head to the replay wakeup (`wakeup.replay_pdst_valid`); dgf_rob meets the clock (+11.4 ps). With the LR's own side-effect flag dgf_lsu met the clock (+1.5 ps), and with the I/O refusal change alone (+2.9 ps), but the whole core then missed by 579.5 and 531.9 ps. Each unit that `make pnr` passes meets the clock at both corners after layout. This is the third round of timing fixes on the whole core, and the core's figure and dgf_lsu's are listed here as missed.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
@@ -188,8 +188,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` fails on dgf_fetch at the pins of its 20 fakeregfile_128x64 macros, with a 10 um halo and 30% utilization. On the RTL that ships the router stops in detailed routing with 2,133 violations. On the RTL one term earlier, without the filter's clear on the commit flush, it finished routing with 846 and stopped in the final report. A hand placement of the macros in back-to-back pairs facing 16 um channels gave 1,526 on older RTL and was not kept. dgf_lsu_storeset fails the same way with 510. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,651 to 49,942), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_decode, dgf_intex and dgf_fpu were laid out again on this tree's RTL, with the start marks and the fusion fit test, the ALU timing changes and the FP rounding and FP add timing changes, and pass (`make pnr`), and their routed netlists are proved (`make equiv EQ_ROUTED=1`). Of the parts of dgf_issue and dgf_lsu, the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq were laid out on this tree's RTL and pass, and dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
-- `make equiv` has not proved the routed netlists of dgf_fetch on the RTL that ships, dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
+- `make pnr` fails on dgf_lsu_storeset with 510 router DRC violations at the pins of its fakeregfile_128x64 macros, with a 10 um halo (older RTL). dgf_fetch failed the same way until its macros were moved after placement so that their pin columns lie midway between M5 tracks; that move is applied to dgf_fetch alone. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,352 to 47,752), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
+- `make equiv` has not proved the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace, and runs one program (ecall).
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
