@@ -277,7 +277,7 @@ matmul's warm pass over its 8,000 inner rounds, outer loops included.
      - 1
    * - Loop of one block on the core, cycles a round (``make measure``,
        ``straddle_loop``)
-     - 1.35
+     - 1.34
      - 1
    * - matmul on the core, cycles an inner round (``make measure``)
      - 2.75
@@ -819,17 +819,17 @@ core's own counters by ``make measure``.
    * - ``interp``
      - jalr targets, other than returns, given by the indirect predictor in
        a switch-dispatched bytecode interpreter
-     - 70.3% (7,099 of 10,100)
+     - 72.2% (7,297 of 10,100)
    * - ``calls``
      - Return targets given by the return stack in recursive tree and
        Fibonacci sums no deeper than 15 calls
-     - 96.8% (4,341 of 4,485)
+     - 96.9% (4,347 of 4,485)
    * - ``straddle_loop``
      - Cycles a round of a two-instruction loop closed by a taken bnez
        that straddles two blocks, against the same loop inside one block
        (400 rounds each; limit 2.5 cycles a round, and no more than the
        loop inside one block)
-     - 2.17 against 1.35
+     - 2.17 against 1.34
 
 A straddling branch is never held in the micro-BTB, so its loop still
 needs two blocks a round, while the loop inside one block runs from the
