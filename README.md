@@ -198,4 +198,5 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The testbench's memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones. The L2 testbench's AXI slave may change a read beat while RVALID is high and RREADY low, which AXI does not allow.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
 - mbuserr records a failed fill of kind 3 at least 12 cycles after its last read beat, with no fixed bound: the L2 reports the failed fill to the D-cache only in a cycle free of other fill answers, and those go first. Runs outside `make test` with 112 injected errors saw 12 to 15 cycles on the core, and a probe in the L2 testbench saw the failed fill wait up to 37 cycles for its lookup under the bandwidth traffic.
+- `make tb-verilate` (the testbench under Verilator without coverage) does not build: its file list leaves out the bound checkers, so Verilator refuses the commit monitor's interface port at the top. The coverage build, which `make coverage` uses, carries the checkers and builds.
 - No program drives an interrupt against a D-bit update, `sfence.vma` or `fence.i` at the ROB head, or a change of `seip` between a CSR read of `mip` and its write; the gate's behaviour there follows from the RTL read, not from a run.
