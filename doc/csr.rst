@@ -374,6 +374,13 @@ Counters
      - none
      - Read-only views of the machine counters.
 
+An instruction that writes a counter reads it four cycles before the write
+takes effect. A CSRRS or CSRRC (or its immediate form) of ``mcycle`` or of
+``mhpmcounter3`` to ``mhpmcounter8`` adds to the value it writes the counts
+that the counter made from that read up to the cycle of the write, so a
+write that changes no bit leaves the count as if no write had taken place. A
+CSRRW or CSRRWI writes its value as it is.
+
 Below M-mode, a read of counter n raises an illegal-instruction exception
 unless bit n is set in ``mcounteren``, and in U-mode also in
 ``scounteren``. Reads of ``cycle``, ``time``, ``hpmcounter3`` to
@@ -600,7 +607,7 @@ grows with the misses in flight and has no fixed bound. An instruction that
 writes ``mbuserr`` reads it four cycles before the write takes effect. An
 error that arrives from that read up to the cycle of the write is kept, and
 the register after the write holds VALID with the first such error's KIND
-and ADDR when VALID was clear at the read, and OVERFLOW set when it was not.
+and ADDR, and OVERFLOW set for a second one.
 
 While VALID is set the bus-error interrupt (``mip`` bit 16) is pending.
 It is enabled by ``mie`` bit 16, taken in M-mode with ``mcause`` =

@@ -283,6 +283,7 @@ module dgf_rob
   logic               csr_write_valid;
   logic  [      11:0] csr_write_addr;
   xlen_t              csr_write_data;
+  logic               csr_write_keep;
   logic               trap_valid;
   logic               trap_interrupt;
   logic  [       4:0] trap_code;
@@ -359,9 +360,12 @@ module dgf_rob
       .mispredict   (branch.valid && branch.mispredict),
       .committed    (commit.valid),
       .events       (events),
+      .read_valid   (csr_access.read_valid),
+      .read_index   (csr_access.read_addr[4:0]),
       .write_valid  (csr_write_valid),
       .write_addr   (csr_write_addr),
       .write_data   (csr_write_data),
+      .write_keep   (csr_write_keep),
       .mcycle       (mcycle),
       .minstret     (minstret),
       .hpm_counter  (hpm_counter)
@@ -406,6 +410,7 @@ module dgf_rob
       .csr_write_valid    (csr_write_valid),
       .csr_write_addr     (csr_write_addr),
       .csr_write_data     (csr_write_data),
+      .csr_write_keep     (csr_write_keep),
       .trap_valid         (trap_valid),
       .trap_interrupt     (trap_interrupt),
       .trap_code          (trap_code),

@@ -51,6 +51,7 @@ module dgf_rob_commit
     output logic         csr_write_valid,
     output logic  [11:0] csr_write_addr,
     output xlen_t        csr_write_data,
+    output logic         csr_write_keep,
     output logic         trap_valid,
     output logic         trap_interrupt,
     output logic  [ 4:0] trap_code,
@@ -440,6 +441,8 @@ module dgf_rob_commit
     end
     csr_write_addr <= entry.insn[31:20];
     csr_write_data <= pending_data;
+    // csrrs, csrrc and their immediate forms write a value derived from the one they read
+    csr_write_keep <= entry.insn[13];
     trap_interrupt <= take_interrupt;
     trap_code      <= take_code;
     trap_tval      <= take_tval;

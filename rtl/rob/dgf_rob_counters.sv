@@ -15,9 +15,15 @@ module dgf_rob_counters
     input logic [COMMIT_WIDTH-1:0] committed,
     dgf_event_if.rob events,
 
+    // the csr read port (the low bits of the number read), and whether a write sets or clears
+    // bits of the value that was read
+    input logic        read_valid,
+    input logic [ 4:0] read_index,
+
     input logic         write_valid,
     input logic  [11:0] write_addr,
     input xlen_t        write_data,
+    input logic         write_keep,
 
     output xlen_t              mcycle,
     output xlen_t              minstret,
@@ -99,8 +105,9 @@ module dgf_rob_counters
   // Each counter adds in two halves. The upper half takes a carry from the lower half's sum in
   // the same cycle, chosen between its held and incremented values, so a read is exact.
   localparam int HalfW = XLEN / 2;
+  localparam int SinceW = 6;
 
-  function automatic xlen_t advance(xlen_t value, logic [3:0] amount);
+  function automatic xlen_t advance(xlen_t value, logic [SinceW-1:0] amount);
     logic [  HalfW:0] low_sum;
     logic [HalfW-1:0] high_next;
     low_sum   = {1'b0, value[HalfW-1:0]} + (HalfW + 1)'(amount);
@@ -108,9 +115,41 @@ module dgf_rob_counters
     return {low_sum[HalfW] ? high_next : value[XLEN-1:HalfW], low_sum[HalfW-1:0]};
   endfunction
 
-  logic write_counter;
+  // what each counter adds this cycle, by its number in the csr space
+  function automatic logic [2:0] step_of(logic [4:0] index, logic [8:0] inhibit,
+                                         logic [NumHpm-1:0][2:0] count);
+    logic [2:0] step;
+    step = '0;
+    if (index == 5'd0) step = 3'(!inhibit[0]);
+    for (int i = 0; i < NumHpm; i++) begin
+      if (index == 5'(HpmFirst + i)) step = inhibit[HpmFirst+i] ? 3'd0 : count[i];
+    end
+    return step;
+  endfunction
+
+  // A csr instruction writes four cycles after its read. The counts that the counter read last
+  // makes from the read's cycle on are kept here, and a write that sets or clears bits of the
+  // value read adds them, those of its own cycle included.
+  logic [       4:0] since_index;
+  logic [SinceW-1:0] since_count;
+  logic [SinceW-1:0] since_next;
+
+  assign since_next = since_count + SinceW'(step_of(since_index, count_inhibit, hpm_count));
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      since_index <= read_index;
+      since_count <= SinceW'(step_of(read_index, count_inhibit, hpm_count));
+    end else begin
+      since_count <= since_next;
+    end
+  end
+
+  logic              write_counter;
+  logic [SinceW-1:0] write_since;
 
   assign write_counter = write_valid && (write_addr[11:5] == 7'b1011_000);
+  assign write_since = (write_keep && (write_addr[4:0] == since_index)) ? since_next : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,17 +157,18 @@ module dgf_rob_counters
       minstret    <= '0;
       hpm_counter <= '0;
     end else begin
-      if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= write_data;
-      else if (!count_inhibit[0]) mcycle <= advance(mcycle, 4'd1);
+      if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= advance(write_data, write_since);
+      else if (!count_inhibit[0]) mcycle <= advance(mcycle, SinceW'(1));
 
+      // nothing retires between a csr instruction's read and its write
       if (write_counter && (write_addr[4:0] == 5'd2)) minstret <= write_data;
-      else if (!count_inhibit[2]) minstret <= advance(minstret, retired);
+      else if (!count_inhibit[2]) minstret <= advance(minstret, SinceW'(retired));
 
       for (int i = 0; i < NumHpm; i++) begin
         if (write_counter && (write_addr[4:0] == 5'(HpmFirst + i))) begin
-          hpm_counter[i] <= write_data;
+          hpm_counter[i] <= advance(write_data, write_since);
         end else if (!count_inhibit[HpmFirst+i] && (hpm_count[i] != '0)) begin
-          hpm_counter[i] <= advance(hpm_counter[i], 4'(hpm_count[i]));
+          hpm_counter[i] <= advance(hpm_counter[i], SinceW'(hpm_count[i]));
         end
       end
     end

@@ -127,8 +127,10 @@ module dgf_rob_csr
   logic   [        2:0]               buserr_kind;
   logic                               buserr_overflow;
   paddr_t                             buserr_addr;
-  logic                               buserr_recent;
-  logic                               overflow_recent;
+  logic                               window_valid;
+  logic   [        2:0]               window_kind;
+  paddr_t                             window_addr;
+  logic                               window_overflow;
   logic                               tlb_flush_q;
 
   // views
@@ -336,21 +338,33 @@ module dgf_rob_csr
   end
 
   // bus errors as hardware records them
-  logic buserr_read;
-  logic buserr_capture;
-  logic buserr_collide;
-  logic buserr_kept;
-  logic overflow_kept;
+  logic       buserr_read;
+  logic       buserr_any;
+  logic       buserr_both;
+  logic [2:0] buserr_in_kind;
+  paddr_t     buserr_in_addr;
+  logic       buserr_capture;
+  logic       buserr_collide;
+  logic       buserr_kept;
+  logic [2:0] kept_kind;
+  paddr_t     kept_addr;
+  logic       overflow_kept;
 
-  assign buserr_read = read_valid && (read_addr == CSR_MBUSERR);
-  assign buserr_capture = (dcache_buserr_valid || l2_buserr_valid) && !buserr_valid;
-  assign buserr_collide = (dcache_buserr_valid || l2_buserr_valid) &&
-                          (buserr_valid || (dcache_buserr_valid && l2_buserr_valid));
+  assign buserr_read    = read_valid && (read_addr == CSR_MBUSERR);
+  assign buserr_any     = dcache_buserr_valid || l2_buserr_valid;
+  assign buserr_both    = dcache_buserr_valid && l2_buserr_valid;
+  assign buserr_in_kind = dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
+  assign buserr_in_addr = dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
+  assign buserr_capture = buserr_any && !buserr_valid;
+  assign buserr_collide = buserr_any && (buserr_valid || buserr_both);
 
-  // A csr instruction writes mbuserr four cycles after it reads it. A record or an overflow that
-  // hardware sets from that read up to the write's own cycle is kept by the write.
-  assign buserr_kept = buserr_recent || buserr_capture;
-  assign overflow_kept = overflow_recent || buserr_collide;
+  // A csr instruction writes mbuserr four cycles after it reads it. The errors that arrive from
+  // that read up to the write's own cycle come after the write: the first of them is the record
+  // that the write leaves, and a second one sets its overflow.
+  assign buserr_kept    = window_valid || buserr_any;
+  assign kept_kind      = window_valid ? window_kind : buserr_in_kind;
+  assign kept_addr      = window_valid ? window_addr : buserr_in_addr;
+  assign overflow_kept  = window_overflow || (window_valid && buserr_any) || buserr_both;
 
   logic write_fp;
   logic write_tlb;
@@ -360,6 +374,14 @@ module dgf_rob_csr
   assign write_tlb = write_valid && ((write_addr == CSR_SATP) || (write_addr == CSR_MENVCFG) ||
                                      (write_addr == CSR_PMPCFG0) || (write_addr == CSR_PMPCFG2) ||
                                      (write_addr[11:4] == 8'h3B));
+
+  // the first error since the read; its valid bit is reset
+  always_ff @(posedge clk) begin
+    if (buserr_any && (buserr_read || !window_valid)) begin
+      window_kind <= buserr_in_kind;
+      window_addr <= buserr_in_addr;
+    end
+  end
 
   // state updates
   always_ff @(posedge clk) begin
@@ -410,8 +432,8 @@ module dgf_rob_csr
       buserr_kind     <= '0;
       buserr_overflow <= 1'b0;
       buserr_addr     <= '0;
-      buserr_recent   <= 1'b0;
-      overflow_recent <= 1'b0;
+      window_valid    <= 1'b0;
+      window_overflow <= 1'b0;
       tlb_flush_q     <= 1'b0;
     end else begin
       tlb_flush_q <= write_tlb;
@@ -420,14 +442,15 @@ module dgf_rob_csr
       if (commit_fs_dirty) status_fs <= 2'b11;
       fflags <= fflags | commit_fflags;
 
-      // hardware capture of bus errors, and what is set since the last read of mbuserr
-      buserr_recent <= buserr_capture || (buserr_recent && !buserr_read);
-      overflow_recent <= buserr_collide || (overflow_recent && !buserr_read);
+      // hardware capture of bus errors, and the errors since the last read of mbuserr
+      window_valid <= buserr_any || (window_valid && !buserr_read);
+      window_overflow <= (buserr_any && window_valid && !buserr_read) || buserr_both ||
+                         (window_overflow && !buserr_read);
       if (buserr_collide) buserr_overflow <= 1'b1;
       if (buserr_capture) begin
         buserr_valid <= 1'b1;
-        buserr_kind  <= dcache_buserr_valid ? dcache_buserr_kind : l2_buserr_kind;
-        buserr_addr  <= dcache_buserr_valid ? dcache_buserr_addr : l2_buserr_addr;
+        buserr_kind  <= buserr_in_kind;
+        buserr_addr  <= buserr_in_addr;
       end
 
       if (write_valid) begin
@@ -518,10 +541,8 @@ module dgf_rob_csr
           CSR_MBUSERR: begin
             buserr_valid    <= buserr_kept;
             buserr_overflow <= write_data[MBUSERR_OVERFLOW_BIT] || overflow_kept;
-            if (!buserr_kept) begin
-              buserr_kind <= write_data[MBUSERR_KIND_LSB+:3];
-              buserr_addr <= write_data[PADDR_W-1:0];
-            end
+            buserr_kind     <= buserr_kept ? kept_kind : write_data[MBUSERR_KIND_LSB+:3];
+            buserr_addr     <= buserr_kept ? kept_addr : write_data[PADDR_W-1:0];
           end
           default:           ;
         endcase
