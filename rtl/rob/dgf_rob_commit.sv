@@ -327,9 +327,10 @@ module dgf_rob_commit
     for (int j = 0; j < RENAME_WIDTH; j++) begin
       alloc_count = alloc_count + ROB_IDX_W'(alloc_request[j]);
     end
+    // commit slots fill from slot 0 without a gap, so the last one set gives the count
     head_next = head;
-    for (int k = 1; k <= COMMIT_WIDTH; k++) begin
-      if (commit_count == ROB_IDX_W'(k)) head_next = rob_add(head, ROB_IDX_W'(k));
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      if (commit_slot[k]) head_next = rob_add(head, ROB_IDX_W'(k + 1));
     end
   end
 
@@ -347,7 +348,10 @@ module dgf_rob_commit
   rob_count_t remaining;
 
   always_comb begin
-    remaining    = count - rob_count_t'(commit_count);
+    remaining = count;
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      if (commit_slot[k]) remaining = count - rob_count_t'(k + 1);
+    end
     tail_next    = tail;
     count_next   = remaining;
     settled_next = remaining;

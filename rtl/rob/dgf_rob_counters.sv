@@ -128,8 +128,9 @@ module dgf_rob_counters
   endfunction
 
   // A csr instruction writes four cycles after its read. The counts that the counter read last
-  // makes from the read's cycle on are kept here, and a write that sets or clears bits of the
-  // value read adds them, those of its own cycle included.
+  // makes from the read's cycle on are kept here. A write replaces the counter, and when it sets
+  // or clears bits of the value read, the counts from the read up to the write's own cycle are
+  // added in the next cycle with that cycle's own.
   logic [       4:0] since_index;
   logic [SinceW-1:0] since_count;
   logic [SinceW-1:0] since_next;
@@ -146,10 +147,35 @@ module dgf_rob_counters
   end
 
   logic              write_counter;
-  logic [SinceW-1:0] write_since;
+  logic [  NumHpm:0] catch_up;
+  logic [SinceW-1:0] catch_count;
 
   assign write_counter = write_valid && (write_addr[11:5] == 7'b1011_000);
-  assign write_since = (write_keep && (write_addr[4:0] == since_index)) ? since_next : '0;
+
+  // one flag for mcycle, then one for each programmable counter
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      catch_up <= '0;
+    end else begin
+      catch_up <= '0;
+      if (write_counter && write_keep && (write_addr[4:0] == since_index)) begin
+        catch_up[0] <= (write_addr[4:0] == 5'd0);
+        for (int i = 0; i < NumHpm; i++) catch_up[i+1] <= (write_addr[4:0] == 5'(HpmFirst + i));
+      end
+    end
+    catch_count <= since_next;
+  end
+
+  logic [SinceW-1:0] cycle_amount;
+  logic [NumHpm-1:0][SinceW-1:0] hpm_amount;
+
+  always_comb begin
+    cycle_amount = SinceW'(!count_inhibit[0]) + (catch_up[0] ? catch_count : '0);
+    for (int i = 0; i < NumHpm; i++) begin
+      hpm_amount[i] = (count_inhibit[HpmFirst+i] ? '0 : SinceW'(hpm_count[i])) +
+                      (catch_up[i+1] ? catch_count : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,8 +183,8 @@ module dgf_rob_counters
       minstret    <= '0;
       hpm_counter <= '0;
     end else begin
-      if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= advance(write_data, write_since);
-      else if (!count_inhibit[0]) mcycle <= advance(mcycle, SinceW'(1));
+      if (write_counter && (write_addr[4:0] == 5'd0)) mcycle <= write_data;
+      else mcycle <= advance(mcycle, cycle_amount);
 
       // nothing retires between a csr instruction's read and its write
       if (write_counter && (write_addr[4:0] == 5'd2)) minstret <= write_data;
@@ -166,9 +192,9 @@ module dgf_rob_counters
 
       for (int i = 0; i < NumHpm; i++) begin
         if (write_counter && (write_addr[4:0] == 5'(HpmFirst + i))) begin
-          hpm_counter[i] <= advance(write_data, write_since);
-        end else if (!count_inhibit[HpmFirst+i] && (hpm_count[i] != '0)) begin
-          hpm_counter[i] <= advance(hpm_counter[i], SinceW'(hpm_count[i]));
+          hpm_counter[i] <= write_data;
+        end else if (hpm_amount[i] != '0) begin
+          hpm_counter[i] <= advance(hpm_counter[i], hpm_amount[i]);
         end
       end
     end
