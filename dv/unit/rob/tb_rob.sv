@@ -1,9 +1,10 @@
 module tb_rob;
   import dgf_pkg::*;
 
-  parameter int CYCLES = 100000;
+  parameter int CYCLES = 400000;
   localparam int IrqPatience = 400;
-  // a csr write takes effect two cycles before its commit shows
+  // a csr write takes effect two cycles after its micro-op completes and two before its commit shows
+  localparam int CompletionToWrite = 2;
   localparam int CsrWriteToCommit = 2;
 
   logic clk = 1'b0;
@@ -135,6 +136,12 @@ module tb_rob;
     bit              head_started;
     logic     [63:0] read_value;
     int              read_cycle;
+    int              write_cycle;
+    logic     [ 1:0] buserr_before;
+    logic     [ 1:0] buserr_at_read;
+    int              buserr_between_odds;
+    logic     [ 1:0] buserr_at_write;
+    logic     [ 1:0] buserr_after;
   endclass
 
   rob_op program_order[$];
@@ -148,9 +155,30 @@ module tb_rob;
   int csr_reads = 0;
   int replays = 0;
   int full_cycles = 0;
-  int buserr_kept_records = 0;
-  int buserr_kept_overflows = 0;
-  int buserr_write_cycle_errors = 0;
+
+  // mbuserr writes by VALID at the read and by where in the window an error fell
+  typedef enum int {
+    AT_READ,
+    BETWEEN,
+    AT_WRITE
+  } window_place_e;
+  int buserr_first[2][3];
+  int buserr_second[2][3];
+  int buserr_both[2][3];
+  int buserr_after_write = 0;
+
+  // counter writes confirmed by a later read, by target and form
+  typedef enum int {
+    WRITE_PLAIN,
+    SET_NOTHING,
+    SET_MASK,
+    CLEAR_NOTHING,
+    CLEAR_MASK,
+    WRITE_INHIBITED
+  } counter_case_e;
+  localparam int CounterCases = 6;
+  int counter_checked[2][CounterCases];
+  int counter_window_events = 0;
 
   task automatic fail(string message);
     errors++;
@@ -184,7 +212,10 @@ module tb_rob;
   logic  [63:0] m_pmpcfg0;
   logic  [63:0] m_pmpaddr0;
   logic  [63:0] m_menvcfg;
-  logic  [63:0] m_mhpmevent3;
+  logic  [63:0] m_mcycle;
+  logic  [63:0] m_mhpmcounter     [3:8];
+  logic  [63:0] m_mhpmevent       [3:8];
+  logic  [63:0] m_counter_written;
   logic  [63:0] m_mbuserr;
   logic  [63:0] m_mbuserr_written;
 
@@ -219,8 +250,10 @@ module tb_rob;
     m_pmpcfg0      = '0;
     m_pmpaddr0     = '0;
     m_menvcfg      = 64'h2000_0000_0000_0000;
-    m_mhpmevent3   = '0;
-    m_mbuserr      = '0;
+    m_mcycle       = '0;
+    foreach (m_mhpmcounter[n]) m_mhpmcounter[n] = '0;
+    foreach (m_mhpmevent[n]) m_mhpmevent[n] = '0;
+    m_mbuserr = '0;
   endfunction
 
   // interrupt lines as the csr file sees them, with the time they last changed
@@ -250,7 +283,9 @@ module tb_rob;
       12'h001, 12'h002, 12'h003, 12'h100, 12'h104, 12'h105, 12'h106, 12'h140, 12'h141, 12'h142,
       12'h143, 12'h144, 12'h180, 12'h300, 12'h301, 12'h302, 12'h303, 12'h304, 12'h305, 12'h306,
       12'h30A, 12'h320, 12'h323, 12'h340, 12'h341, 12'h342, 12'h343, 12'h344, 12'h3A0, 12'h3B0,
-      12'h7C0, 12'hB02, 12'hC02, 12'hF14:
+      12'h7C0, 12'hB02, 12'hC02, 12'hF14, 12'h324, 12'h325, 12'h326, 12'h327, 12'h328, 12'h329,
+      12'hB00, 12'hB03, 12'hB04, 12'hB05, 12'hB06, 12'hB07, 12'hB08, 12'hB09, 12'hC00, 12'hC03,
+      12'hC04, 12'hC05, 12'hC06, 12'hC07, 12'hC08:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -262,9 +297,9 @@ module tb_rob;
     if (write && a[11:10] == 2'b11) return 1'b0;
     if (a == 12'h180 && m_priv == PRIV_S && m_mstatus[20]) return 1'b0;
     if (a <= 12'h003 && m_mstatus[14:13] == 2'b00) return 1'b0;
-    if (a == 12'hC02) begin
-      if (m_priv != PRIV_M && !m_mcounteren[2]) return 1'b0;
-      if (m_priv == PRIV_U && !m_scounteren[2]) return 1'b0;
+    if (a[11:5] == 7'b1100_000) begin
+      if (m_priv != PRIV_M && !m_mcounteren[a[4:0]]) return 1'b0;
+      if (m_priv == PRIV_U && !m_scounteren[a[4:0]]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -293,7 +328,7 @@ module tb_rob;
       12'h306: return m_mcounteren;
       12'h30A: return m_menvcfg;
       12'h320: return m_countinhibit;
-      12'h323: return m_mhpmevent3;
+      12'h323, 12'h324, 12'h325, 12'h326, 12'h327, 12'h328: return m_mhpmevent[a[3:0]];
       12'h340: return m_mscratch;
       12'h341: return m_mepc;
       12'h342: return m_mcause;
@@ -303,6 +338,10 @@ module tb_rob;
       12'h3B0: return (m_pmpcfg0[4:3] == 2'b11) ? (m_pmpaddr0 | 64'h1FF) : (m_pmpaddr0 & ~64'h3FF);
       12'h7C0: return m_mbuserr;
       12'hB02, 12'hC02: return m_minstret;
+      12'hB00, 12'hC00: return m_mcycle;
+      12'hB03, 12'hB04, 12'hB05, 12'hB06, 12'hB07, 12'hB08, 12'hC03, 12'hC04, 12'hC05, 12'hC06,
+      12'hC07, 12'hC08:
+      return m_mhpmcounter[a[3:0]];
       12'hF14: return hart_id;
       default: return '0;
     endcase
@@ -357,7 +396,7 @@ module tb_rob;
       12'h306: m_mcounteren = v & 64'hFFFF_FFFF;
       12'h30A: m_menvcfg = v & 64'h2000_0000_0000_0001;
       12'h320: m_countinhibit = v & 64'h1FD;
-      12'h323: m_mhpmevent3 = v;
+      12'h323, 12'h324, 12'h325, 12'h326, 12'h327, 12'h328: m_mhpmevent[a[3:0]] = v;
       12'h340: m_mscratch = v;
       12'h341: m_mepc = v & ~64'h1;
       12'h342: m_mcause = v;
@@ -378,9 +417,25 @@ module tb_rob;
     endcase
   endfunction
 
+  function automatic bit is_counter(logic [11:0] a);
+    return a == 12'hB00 || (a >= 12'hB03 && a <= 12'hB08);
+  endfunction
+
+  function automatic bit is_counter_setup(logic [11:0] a);
+    return a == 12'h320 || (a >= 12'h323 && a <= 12'h328);
+  endfunction
+
+  // counter number of a machine counter or its read-only view, 0 for mcycle, else -1
+  function automatic int counter_number(logic [11:0] a);
+    if (a == 12'hB00 || a == 12'hC00) return 0;
+    if ((a[11:4] == 8'hB0 || a[11:4] == 8'hC0) && a[3:0] >= 3 && a[3:0] <= 8) return int'(a[3:0]);
+    return -1;
+  endfunction
+
   // value the trace shows after a write: what a read then returns
   function automatic logic [63:0] csr_written_value(logic [11:0] a);
     if (a == 12'h7C0) return m_mbuserr_written;
+    if (is_counter(a)) return m_counter_written;
     return csr_value(a);
   endfunction
 
@@ -410,38 +465,122 @@ module tb_rob;
     return value;
   endfunction
 
-  // A write of mbuserr clears VALID and stores KIND, OVERFLOW and ADDR, but an error that arrived
-  // from the instruction's read up to the write's own cycle is kept: a record set since the read
-  // stays with its KIND and ADDR, and an OVERFLOW set since the read stays set.
+  // A write of mbuserr clears VALID and stores KIND, OVERFLOW and ADDR. The errors that arrived from
+  // the instruction's read up to the write's own cycle are kept whatever VALID was at the read: the
+  // first sets VALID with its KIND and ADDR, and a second sets OVERFLOW.
   function automatic void mbuserr_write(logic [63:0] value, rob_op op, int write_cycle);
-    logic [63:0] held = op.read_value;
-    logic [63:0] after;
-    bit recorded = 1'b0;
-    bit overflowed = 1'b0;
+    logic [63:0] after = {1'b0, value[62:59], 19'b0, value[39:0]};
+    int valid_at_read = int'(op.read_value[63]);
+    int kept = 0;
     foreach (buserr_events[i]) begin
       buserr_event_t e = buserr_events[i];
+      window_place_e place;
       if (e.cycle < op.read_cycle || e.cycle > write_cycle) continue;
-      if (!held[63]) recorded = 1'b1;
-      if (held[63] || (e.dcache && e.l2)) overflowed = 1'b1;
-      if (e.cycle == write_cycle) buserr_write_cycle_errors++;
-      held = buserr_record(held, e);
+      place = (e.cycle == op.read_cycle) ? AT_READ : (e.cycle == write_cycle) ? AT_WRITE : BETWEEN;
+      if (e.dcache && e.l2) buserr_both[valid_at_read][place]++;
+      for (int source = 0; source < 2; source++) begin
+        if (source == 0 ? !e.dcache : !e.l2) continue;
+        if (kept == 0) begin
+          after[63]    = 1'b1;
+          after[62:60] = (source == 0) ? e.dcache_kind : e.l2_kind;
+          after[39:0]  = (source == 0) ? e.dcache_addr : e.l2_addr;
+          buserr_first[valid_at_read][place]++;
+        end else begin
+          after[59] = 1'b1;
+          if (kept == 1) buserr_second[valid_at_read][place]++;
+        end
+        kept++;
+      end
     end
-    after = {1'b0, value[62:59], 19'b0, value[39:0]};
-    if (recorded) begin
-      after[63]    = 1'b1;
-      after[62:60] = held[62:60];
-      after[39:0]  = held[39:0];
-      buserr_kept_records++;
-    end
-    if (overflowed) after[59] = 1'b1;
-    if (overflowed && op.read_value[63]) buserr_kept_overflows++;
     m_mbuserr_written = after;
 
     // errors after the write, up to the cycle the commit shows
     foreach (buserr_events[i]) begin
-      if (buserr_events[i].cycle > write_cycle) after = buserr_record(after, buserr_events[i]);
+      if (buserr_events[i].cycle > write_cycle) begin
+        after = buserr_record(after, buserr_events[i]);
+        if (buserr_events[i].cycle == write_cycle + 1) buserr_after_write++;
+      end
     end
     m_mbuserr = after;
+  endfunction
+
+  // performance events driven to the rob in the last cycles, bit n for event n
+  localparam int EventHistory = 16;
+  // an event pulse is counted in the cycle after it is driven
+  localparam int EventToCount = 1;
+  logic [29:0] event_history         [EventHistory];
+  int          event_odds = 3;
+  int          events_quiet = 0;
+  int          counter_pending       [           9];
+  bit          counter_pending_window[           9];
+  logic [11:0] counter_follow = '0;
+
+  function automatic logic [63:0] counter_get(int n);
+    return (n == 0) ? m_mcycle : m_mhpmcounter[n];
+  endfunction
+
+  function automatic void counter_set(int n, logic [63:0] value);
+    if (n == 0) m_mcycle = value;
+    else m_mhpmcounter[n] = value;
+  endfunction
+
+  // whether counter n counts in cycle c under the given inhibit bits and selector
+  function automatic bit counts_in(int n, int c, logic [63:0] inhibit, logic [63:0] selector);
+    int driven = c - EventToCount;
+    if (inhibit[n]) return 1'b0;
+    if (n == 0) return 1'b1;
+    if (driven < 0 || selector < 2 || selector > 29) return 1'b0;
+    return event_history[driven%EventHistory][selector];
+  endfunction
+
+  function automatic logic [63:0] selector_of(int n);
+    return (n == 0) ? '0 : m_mhpmevent[n];
+  endfunction
+
+  // counts of cycle c, after the inputs of that cycle are driven
+  function automatic void count_cycle(int c);
+    counter_set(0, counter_get(0) + 64'(counts_in(0, c, m_countinhibit, '0)));
+    for (int n = 3; n <= 8; n++) begin
+      counter_set(n, counter_get(n) + 64'(counts_in(n, c, m_countinhibit, m_mhpmevent[n])));
+    end
+  endfunction
+
+  // The model learns of a write two cycles after it took effect, so the cycles since are counted
+  // again under the new inhibit bits and selectors.
+  function automatic void counter_setup_write(logic [11:0] a, logic [63:0] value, int write_cycle);
+    logic [63:0] old_inhibit = m_countinhibit;
+    logic [63:0] old_selector[3:8] = m_mhpmevent;
+    csr_write(a, value);
+    for (int c = write_cycle + 1; c < cycle; c++) begin
+      counter_set(0, counter_get(0) - 64'(counts_in(0, c, old_inhibit, '0)) + 64'(counts_in(
+                  0, c, m_countinhibit, '0)));
+      for (int n = 3; n <= 8; n++) begin
+        counter_set(n, counter_get(n) - 64'(counts_in(n, c, old_inhibit, old_selector[n]
+                    )) + 64'(counts_in(n, c, m_countinhibit, m_mhpmevent[n])));
+      end
+    end
+  endfunction
+
+  // A CSRRS or CSRRC of a counter adds the counts from its read up to its write's cycle, that cycle
+  // included, to the value it writes. A CSRRW writes its value as it is.
+  function automatic void counter_write(logic [63:0] value, rob_op op, int write_cycle);
+    int n = counter_number(op.csr_addr);
+    logic [63:0] late = '0;
+    logic [63:0] window;
+    counter_case_e form;
+    for (int c = write_cycle + 1; c < cycle; c++) begin
+      late += 64'(counts_in(n, c, m_countinhibit, selector_of(n)));
+    end
+    window = counter_get(n) - op.read_value - late;
+    m_counter_written = (op.csr_op == 0) ? value : value + window;
+    counter_set(n, m_counter_written + late);
+
+    if (m_countinhibit[n]) form = WRITE_INHIBITED;
+    else if (op.csr_op == 0) form = WRITE_PLAIN;
+    else if (op.csr_op == 1) form = (op.operand == 0) ? SET_NOTHING : SET_MASK;
+    else form = (op.operand == 0) ? CLEAR_NOTHING : CLEAR_MASK;
+    counter_pending[n] = int'(form);
+    counter_pending_window[n] = (n != 0) && (op.csr_op != 0) && (window != 0);
   endfunction
 
   // trap entry and the target the flush must carry
@@ -494,6 +633,7 @@ module tb_rob;
   int             irq_waiting = 0;
   int             wfi_waiting = 0;
   int             phase_calm = 0;
+  int             phase_csr = 0;
 
   function automatic rob_id_t id_add(rob_id_t id, int n);
     int value = int'(id.idx) + n;
@@ -527,10 +667,35 @@ module tb_rob;
     endcase
   endfunction
 
+  function automatic logic [63:0] counter_operand();
+    case ($urandom_range(
+        7
+    ))
+      0, 1, 2, 3: return '0;
+      4: return 64'd1 << $urandom_range(63);
+      5: return 64'($urandom_range(255));
+      6: return ($urandom_range(1) == 0) ? '1 : ~64'($urandom_range(255));
+      default: return {$urandom, $urandom};
+    endcase
+  endfunction
+
+  // mostly events the testbench drives, now and then a value that counts nothing
+  function automatic logic [63:0] event_selector();
+    case ($urandom_range(
+        9
+    ))
+      0: return '0;
+      1: return {$urandom, $urandom} | 64'h100;
+      2: return 64'h1_0000_0000 | 64'($urandom_range(2, 29));
+      default: return 64'($urandom_range(2, 29));
+    endcase
+  endfunction
+
   function automatic rob_op new_op();
     rob_op op = new();
     int roll = $urandom_range(99);
     if (phase_calm > 0) roll = $urandom_range(59);
+    if (phase_csr > 0 && $urandom_range(3) != 0) roll = 70;
     op.kind = (roll < 30) ? OP_PLAIN : (roll < 34) ? OP_ZERO : (roll < 44) ? OP_LOAD :
               (roll < 52) ? OP_STORE : (roll < 60) ? OP_FP : (roll < 68) ? OP_BRANCH :
               (roll < 70) ? OP_FAULT : (roll < 82) ? OP_CSR : (roll < 84) ? OP_ECALL :
@@ -540,6 +705,7 @@ module tb_rob;
     if (op.kind == OP_WFI && !m_mie[11]) op.kind = OP_FENCE;
     op.pc = next_pc;
     op.read_cycle = -1;
+    op.write_cycle = -1;
     op.rvc = (op.kind == OP_PLAIN || op.kind == OP_LOAD) && ($urandom_range(3) == 0);
     op.insn = op.rvc ? 32'($urandom_range(16'hFFFF)) : $urandom;
     op.fused = (op.kind == OP_PLAIN) && ($urandom_range(5) == 0);
@@ -596,21 +762,79 @@ module tb_rob;
           12'h7C0,
           12'hF14
       };
+      logic [11:0] counters[25] = '{
+          12'hB00,
+          12'hB00,
+          12'hB00,
+          12'hB00,
+          12'hB00,
+          12'hB00,
+          12'hB00,
+          12'hB03,
+          12'hB04,
+          12'hB05,
+          12'hB06,
+          12'hB07,
+          12'hB08,
+          12'hC00,
+          12'hC03,
+          12'hC08,
+          12'h320,
+          12'h320,
+          12'h323,
+          12'h324,
+          12'h325,
+          12'h326,
+          12'h327,
+          12'h328,
+          12'hB09
+      };
       op.csr_addr = choices[$urandom_range(21)];
       if ($urandom_range(7) == 0) op.csr_addr = 12'h3A0;
-      if ($urandom_range(5) == 0) op.csr_addr = 12'h7C0;
+      if ($urandom_range(2) == 0) op.csr_addr = 12'h7C0;
+      else if ($urandom_range(2) == 0) op.csr_addr = counters[$urandom_range(24)];
       if (op.csr_addr == 12'h304) op.operand[11] = (op.csr_op != 2);
       op.csr_op     = $urandom_range(2);
       op.csr_writes = $urandom_range(3) != 0;
       op.operand    = {$urandom, $urandom};
       // mbuserr is cleared as a handler would clear it
       if (op.csr_addr == 12'h7C0 && $urandom_range(1) == 0) op.operand = (op.csr_op == 2) ? '1 : '0;
+      if (op.csr_addr == 12'h7C0) op.csr_writes = $urandom_range(7) != 0;
+      if (counter_number(op.csr_addr) >= 0) begin
+        op.operand = counter_operand();
+        op.csr_writes = $urandom_range(7) != 0;
+      end
+      if (op.csr_addr == 12'h320) begin
+        case ($urandom_range(
+            3
+        ))
+          0, 1: op.operand = '0;
+          2: op.operand = 64'($urandom & $urandom) & 64'h1FD;
+          default: op.operand = 64'($urandom & $urandom) & 64'h1FD | 64'h1;
+        endcase
+      end
+      // selectors are written whole, so none lands on an event that the testbench does not drive
+      if (op.csr_addr >= 12'h323 && op.csr_addr <= 12'h328) begin
+        op.csr_op  = 0;
+        op.operand = event_selector();
+      end
       // writes that open interrupts now and then
       if ($urandom_range(3) == 0) begin
         op.csr_addr = $urandom_range(1) ? 12'h300 : 12'h304;
         op.csr_op = 0;
         op.csr_writes = 1'b1;
         op.operand = (op.csr_addr == 12'h300) ? 64'h0000_0000_0000_1888 : 64'h0000_0000_0000_0AAA;
+      end
+      // illegal accesses return to M-mode while the CSR cases run
+      if (phase_csr > 0 && op.csr_addr == 12'h302) op.operand[2] = 1'b0;
+      // a counter just written is read back, or written again
+      if (counter_follow != 0 && $urandom_range(3) != 0) begin
+        op.csr_addr = counter_follow;
+        op.csr_op = $urandom_range(2);
+        op.csr_writes = $urandom_range(4) == 0;
+        op.operand = counter_operand();
+        if (!op.csr_writes && $urandom_range(1) == 0) op.csr_addr[11:8] = 4'hC;
+        counter_follow = '0;
       end
       op.insn = {op.csr_addr, 5'($urandom_range(1, 31)), 3'(op.csr_op + 1), 5'(op.rd), 7'h73};
     end
@@ -753,10 +977,6 @@ module tb_rob;
         // architectural effects
         if (op.rd_fp || op.fflags != 0) m_mstatus[14:13] = 2'b11;
         m_fflags = m_fflags | 64'(op.fflags);
-        if (!m_countinhibit[2] && !(op.kind == OP_CSR && op.csr_writes && op.csr_addr == 12'hB02 &&
-                                    trace.csr_valid[k])) begin
-          m_minstret = m_minstret + (op.fused ? 2 : 1);
-        end
         if (op.kind == OP_WFI && (model_mip() & m_mie) == 0 && cycle - lines_changed > 8) begin
           fail("wfi retired with no interrupt pending");
         end
@@ -767,11 +987,25 @@ module tb_rob;
             logic [63:0] value;
             // only the software SEIP bit takes part in a set or clear of mip
             if (op.csr_addr == 12'h344) old[9] = m_mip_soft[9];
-            if (op.csr_addr == 12'h7C0) old = op.read_value;
+            if (op.csr_addr == 12'h7C0 || is_counter(op.csr_addr)) old = op.read_value;
             value = (op.csr_op == 0) ? op.operand :
                     (op.csr_op == 1) ? (old | op.operand) : (old & ~op.operand);
+            if (op.write_cycle >= 0 && cycle - CsrWriteToCommit != op.write_cycle) begin
+              fail($sformatf(
+                   "csr %h write of rob %0d took effect in cycle %0d, model %0d",
+                   op.csr_addr,
+                   op.id.idx,
+                   cycle - CsrWriteToCommit,
+                   op.write_cycle
+                   ));
+            end
             if (op.csr_addr == 12'h7C0) mbuserr_write(value, op, cycle - CsrWriteToCommit);
+            else if (is_counter(op.csr_addr)) counter_write(value, op, cycle - CsrWriteToCommit);
+            else if (is_counter_setup(op.csr_addr))
+              counter_setup_write(op.csr_addr, value, cycle - CsrWriteToCommit);
             else csr_write(op.csr_addr, value);
+            if (is_counter(op.csr_addr)) counter_follow = op.csr_addr;
+            if (is_counter_setup(op.csr_addr)) events_quiet = 4;
             if (trace.csr_addr[k] != op.csr_addr || (trace.csr_value[k] != csr_written_value(
                     op.csr_addr
                 ) && !(op.csr_addr inside {12'h344, 12'h144} && cycle - lines_changed < 8))) begin
@@ -789,6 +1023,11 @@ module tb_rob;
           end
         end else if (trace.csr_valid[k]) begin
           fail("csr write traced for a macro-op without one");
+        end
+        // after the csr write, so that a write of mcountinhibit is counted under its new bits
+        if (!m_countinhibit[2] && !(op.kind == OP_CSR && op.csr_writes && op.csr_addr == 12'hB02 &&
+                                    trace.csr_valid[k])) begin
+          m_minstret = m_minstret + (op.fused ? 2 : 1);
         end
         if (op.kind == OP_MRET) begin
           logic [1:0] mpp = m_mstatus[12:11];
@@ -916,6 +1155,31 @@ module tb_rob;
     end
   endtask
 
+  // Bus errors for an mbuserr access: one before the read to set VALID, then in the read cycle, in
+  // the cycles between, in the write's own cycle and in the cycle after it. Bit 0 is the D-cache's
+  // error and bit 1 the L2's.
+  function automatic logic [1:0] error_sources(int percent);
+    if ($urandom_range(99) >= percent) return '0;
+    return ($urandom_range(2) == 0) ? 2'b11 : 2'($urandom_range(1, 2));
+  endfunction
+
+  function automatic void plan_bus_errors(rob_op op);
+    // a quiet access leaves VALID clear for the next one
+    if ($urandom_range(99) < 40) begin
+      op.buserr_before = '0;
+      op.buserr_at_read = '0;
+      op.buserr_between_odds = 0;
+      op.buserr_at_write = '0;
+      op.buserr_after = '0;
+      return;
+    end
+    op.buserr_before = error_sources(m_mbuserr[63] ? 20 : 15);
+    op.buserr_at_read = error_sources(40);
+    op.buserr_between_odds = ($urandom_range(2) == 0) ? 0 : $urandom_range(1, 4);
+    op.buserr_at_write = error_sources(40);
+    op.buserr_after = error_sources(30);
+  endfunction
+
   // inputs for the next edge
   task automatic drive();
     rob_op     done_by_port    [8];
@@ -983,6 +1247,8 @@ module tb_rob;
           csr_op_now.head_started = 1'b1;
           csr_wait = 2 + $urandom_range(3);
           csr_stage = 1;
+          if (csr_op_now.kind == OP_CSR && csr_op_now.csr_addr == 12'h7C0)
+            plan_bus_errors(csr_op_now);
         end
       end
       1: begin
@@ -1036,6 +1302,14 @@ module tb_rob;
                csr_op_now.csr_addr == 12'h344 && seip && !m_mip_soft[9]
                ));
         end
+        if (!flush_expected && allowed && csr_access.read_data == csr_op_now.read_value) begin
+          int n = counter_number(csr_op_now.csr_addr);
+          if (n >= 0 && counter_pending[n] >= 0) begin
+            counter_checked[n!=0][counter_pending[n]]++;
+            if (counter_pending_window[n]) counter_window_events++;
+            counter_pending[n] = -1;
+          end
+        end
         csr_read_illegal = !allowed;
         // a set or clear of mip starts from the software SEIP bit, as the pipe does
         csr_read_value = csr_access.read_data;
@@ -1054,6 +1328,7 @@ module tb_rob;
             csr_op_now.cause = EXC_ILLEGAL;
             csr_op_now.tval  = '0;
           end else if (csr_op_now.kind == OP_SFENCE || csr_op_now.csr_writes) begin
+            csr_op_now.write_cycle = cycle + CompletionToWrite;
             csr_access.write_valid = 1'b1;
             csr_access.write_rob = csr_op_now.id;
             csr_access.write_data = (csr_op_now.kind == OP_SFENCE || csr_op_now.csr_op == 0) ?
@@ -1066,17 +1341,33 @@ module tb_rob;
       default: csr_stage = 0;
     endcase
 
-    // bus errors, often while an mbuserr access is at the head
+    // bus errors, planned around an mbuserr access at the head and rare elsewhere
     begin
       buserr_event_t e;
-      bit at_head = program_order.size() > 0 && program_order[0].kind == OP_CSR &&
-          program_order[0].csr_addr == 12'h7C0 && program_order[0].head_started;
-      int odds = !at_head ? 2000 : (program_order[0].read_cycle >= 0) ? 4 : 40;
+      logic [1:0] sources = 2'($urandom_range(2000) == 0) | 2'($urandom_range(2000) == 0) << 1;
+      if (program_order.size() > 0 && program_order[0].kind == OP_CSR &&
+          program_order[0].csr_addr == 12'h7C0 && program_order[0].head_started) begin
+        rob_op op = program_order[0];
+        if (op.read_cycle < 0) begin
+          sources = op.buserr_before;
+          op.buserr_before = '0;
+        end else if (cycle == op.read_cycle) begin
+          sources = op.buserr_at_read;
+        end else if (op.write_cycle < 0 || cycle < op.write_cycle) begin
+          sources = '0;
+          if (op.buserr_between_odds > 0 && $urandom_range(op.buserr_between_odds) == 0)
+            sources = 2'($urandom_range(1, 3));
+        end else if (cycle == op.write_cycle) begin
+          sources = op.buserr_at_write;
+        end else if (cycle == op.write_cycle + 1) begin
+          sources = op.buserr_after;
+        end
+      end
       e.cycle = cycle;
-      e.dcache = ($urandom_range(odds) == 0);
+      e.dcache = sources[0];
       e.dcache_kind = 3'($urandom_range(1, 3));
       e.dcache_addr = {$urandom, $urandom};
-      e.l2 = ($urandom_range(odds) == 0);
+      e.l2 = sources[1];
       e.l2_kind = 3'($urandom_range(1, 3));
       e.l2_addr = {$urandom, $urandom};
       dcache_buserr.valid = e.dcache;
@@ -1089,6 +1380,23 @@ module tb_rob;
         m_mbuserr = buserr_record(m_mbuserr, e);
         buserr_events.push_back(e);
       end
+    end
+
+    // Performance events are held off around a write of a selector or of mcountinhibit, because
+    // which setting counts a pulse already on its way is left open.
+    begin
+      logic [29:0] bits = '0;
+      bit setup_at_head = program_order.size() > 0 && program_order[0].kind == OP_CSR &&
+          is_counter_setup(
+          program_order[0].csr_addr
+      ) && program_order[0].head_started;
+      if (cycle % 1000 == 0) event_odds = $urandom_range(4);
+      if (events_quiet > 0) events_quiet--;
+      else if (!setup_at_head) begin
+        for (int n = 2; n <= 29; n++) bits[n] = ($urandom_range(event_odds) == 0);
+      end
+      drive_events(bits);
+      event_history[cycle%EventHistory] = bits;
     end
 
     // drive the completion ports
@@ -1203,6 +1511,37 @@ module tb_rob;
     mtime = mtime + 1;
   endtask
 
+  task automatic drive_events(logic [29:0] bits);
+    events.icache_miss     = bits[2];
+    events.itlb_miss       = bits[3];
+    events.dcache_miss     = bits[4];
+    events.dtlb_miss       = bits[5];
+    events.l2_miss         = bits[6];
+    events.load_replay     = bits[7];
+    events.dispatch_stall  = bits[8];
+    events.fetch_stall     = bits[9];
+    events.indirect_hit    = bits[10];
+    events.indirect_jump   = bits[11];
+    events.return_hit      = bits[12];
+    events.return_jump     = bits[13];
+    events.filter_gated    = bits[14];
+    events.order_violation = bits[15];
+    events.store_set_wait  = bits[16];
+    events.store_data_wait = bits[17];
+    events.l2tlb_miss      = bits[18];
+    events.walk            = bits[19];
+    events.walk_cache_hit  = bits[20];
+    events.prefetch_near   = bits[21];
+    events.prefetch_far    = bits[22];
+    events.prefetch_useful = bits[23];
+    events.prefetch_late   = bits[24];
+    events.redirect_stall  = bits[25];
+    events.rob_full        = bits[26];
+    events.lsq_full        = bits[27];
+    events.ubtb_redirect   = bits[28];
+    events.ubtb_override   = bits[29];
+  endtask
+
   task automatic drive_port(virtual dgf_complete_if port, logic valid, complete_t payload);
     port.valid  = valid;
     port.rob    = payload.rob;
@@ -1212,6 +1551,43 @@ module tb_rob;
     port.fflags = payload.fflags;
     port.replay = payload.replay;
     port.taken  = 1'b0;
+  endtask
+
+  // Every case must be hit often enough, or the run proves nothing about it.
+  localparam int MinimumCases = 20;
+
+  task automatic require_cases(string name, int count);
+    $display("tb_rob: %s: %0d", name, count);
+    if (count < MinimumCases)
+      fail($sformatf("%s hit %0d times, %0d needed", name, count, MinimumCases));
+  endtask
+
+  task automatic report_cases();
+    string valid_names[2] = '{"VALID clear", "VALID set"};
+    string place_names[3] = '{"in the read cycle", "between", "in the write cycle"};
+    string form_names[CounterCases] = '{
+        "csrrw",
+        "csrrs of zero",
+        "csrrs of a mask",
+        "csrrc of zero",
+        "csrrc of a mask",
+        "write while inhibited"
+    };
+    string target_names[2] = '{"mcycle", "mhpmcounter"};
+    foreach (buserr_first[v, p]) begin
+      require_cases($sformatf("mbuserr, %s, first error %s", valid_names[v], place_names[p]),
+                    buserr_first[v][p]);
+      require_cases($sformatf("mbuserr, %s, second error %s", valid_names[v], place_names[p]),
+                    buserr_second[v][p]);
+      require_cases($sformatf("mbuserr, %s, both sources %s", valid_names[v], place_names[p]),
+                    buserr_both[v][p]);
+    end
+    require_cases("mbuserr, error in the cycle after the write", buserr_after_write);
+    foreach (counter_checked[t, f]) begin
+      require_cases($sformatf("%s, %s, read back", target_names[t], form_names[f]),
+                    counter_checked[t][f]);
+    end
+    require_cases("mhpmcounter, set or clear with events in the window", counter_window_events);
   endtask
 
   initial begin
@@ -1242,34 +1618,10 @@ module tb_rob;
     l2_buserr.valid = 1'b0;
     l2_buserr.kind = '0;
     l2_buserr.addr = '0;
-    events.icache_miss = 1'b0;
-    events.itlb_miss = 1'b0;
-    events.dcache_miss = 1'b0;
-    events.dtlb_miss = 1'b0;
-    events.l2_miss = 1'b0;
-    events.load_replay = 1'b0;
-    events.dispatch_stall = 1'b0;
-    events.fetch_stall = 1'b0;
-    events.indirect_hit = 1'b0;
-    events.indirect_jump = 1'b0;
-    events.return_hit = 1'b0;
-    events.return_jump = 1'b0;
-    events.filter_gated = 1'b0;
-    events.redirect_stall = 1'b0;
-    events.order_violation = 1'b0;
-    events.store_set_wait = 1'b0;
-    events.store_data_wait = 1'b0;
-    events.l2tlb_miss = 1'b0;
-    events.walk = 1'b0;
-    events.walk_cache_hit = 1'b0;
-    events.prefetch_near = 1'b0;
-    events.prefetch_far = 1'b0;
-    events.prefetch_useful = 1'b0;
-    events.prefetch_late = 1'b0;
-    events.rob_full = 1'b0;
-    events.lsq_full = 1'b0;
-    events.ubtb_redirect = 1'b0;
-    events.ubtb_override = 1'b0;
+    events.slots = '0;
+    drive_events('0);
+    foreach (event_history[i]) event_history[i] = '0;
+    foreach (counter_pending[n]) counter_pending[n] = -1;
     drive_port(done_alu0, 1'b0, '0);
     drive_port(done_alu1, 1'b0, '0);
     drive_port(done_alubr, 1'b0, '0);
@@ -1285,22 +1637,25 @@ module tb_rob;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
+    // the first edge out of reset is already counted
+    count_cycle(-1);
     for (cycle = 0; cycle < CYCLES; cycle++) begin
-      if (cycle % 5000 == 0) phase_calm = (cycle / 5000) % 2 == 1 ? 1 : 0;
+      if (cycle % 5000 == 0) begin
+        phase_calm = (cycle / 5000) % 3 == 1;
+        phase_csr  = (cycle / 5000) % 3 == 2;
+      end
       observe();
       drive();
+      count_cycle(cycle);
       @(negedge clk);
     end
 
     $display(
         "tb_rob: %0d commits, %0d traps (%0d interrupts), %0d flushes, %0d replays, %0d mispredicts, %0d csr reads, %0d cycles full",
         commits, traps, interrupts, flushes, replays, mispredicts, csr_reads, full_cycles);
-    $display(
-        "tb_rob: mbuserr writes kept %0d records and %0d overflows, %0d errors in the write cycle",
-        buserr_kept_records, buserr_kept_overflows, buserr_write_cycle_errors);
+    report_cases();
     if (commits < 1000 || traps < 50 || interrupts < 5 || mispredicts < 50 || csr_reads < 100 ||
-        replays < 5 || full_cycles < 10 || buserr_kept_records < 10 || buserr_kept_overflows < 10 ||
-        buserr_write_cycle_errors < 10) begin
+        replays < 5 || full_cycles < 10) begin
       fail("too little traffic to trust the run");
     end
     if (errors == 0) $display("PASS tb_rob");
