@@ -513,7 +513,10 @@ not a port and has no effect on the design.
      - Memory write of a committed store, successful SC or AMO, with the
        physical address, right-aligned data and size in bytes.
    * - ``csr_valid``, ``csr_addr``, ``csr_value``
-     - CSR written by the slot.
+     - CSR written by the slot, and its value in the commit cycle. For a
+       counter that a CSRRS or CSRRC writes, that is the value written: the
+       counts made since the instruction's read reach the counter in the
+       next cycle.
    * - ``trap_valid``, ``trap_interrupt``, ``trap_cause``, ``trap_tval``,
        ``trap_epc``, ``trap_insn``
      - Trap or interrupt taken this cycle, after the valid slots. For a

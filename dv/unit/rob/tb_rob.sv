@@ -216,6 +216,7 @@ module tb_rob;
   logic  [63:0] m_mhpmcounter     [3:8];
   logic  [63:0] m_mhpmevent       [3:8];
   logic  [63:0] m_counter_written;
+  logic  [63:0] m_counter_traced;
   logic  [63:0] m_mbuserr;
   logic  [63:0] m_mbuserr_written;
 
@@ -435,7 +436,7 @@ module tb_rob;
   // value the trace shows after a write: what a read then returns
   function automatic logic [63:0] csr_written_value(logic [11:0] a);
     if (a == 12'h7C0) return m_mbuserr_written;
-    if (is_counter(a)) return m_counter_written;
+    if (is_counter(a)) return m_counter_traced;
     return csr_value(a);
   endfunction
 
@@ -574,6 +575,9 @@ module tb_rob;
     window = counter_get(n) - op.read_value - late;
     m_counter_written = (op.csr_op == 0) ? value : value + window;
     counter_set(n, m_counter_written + late);
+    // The trace of the commit shows the counter in the cycle after the write: the value written,
+    // before the counts of the window reach it with that cycle's own (doc/interface.rst, Retire monitor).
+    m_counter_traced = value;
 
     if (m_countinhibit[n]) form = WRITE_INHIBITED;
     else if (op.csr_op == 0) form = WRITE_PLAIN;
