@@ -251,9 +251,9 @@ module dgf_tb_commit_monitor
   // The core records a write error some cycles after the bus answers it. A record reaches the
   // model once it is that old, or earlier when a read of mbuserr shows the core already holds it.
   // A CSR instruction swaps mbuserr atomically, so an error that arrives between its read and its
-  // write must be in the register after the write. The model then takes the record after the
-  // step, either when the written value shows it or once it is old enough, and a later read that
-  // lacks it is a mismatch.
+  // write must be in the register after the write, recorded with VALID even when VALID was set at
+  // the read. The model then takes the record after the step, either when the written value
+  // shows it or once it is old enough, and a later read that lacks it is a mismatch.
   function automatic void apply_write_errors(bit have_seen, logic [63:0] seen);
     logic [63:0] model;
     while (write_errors.size() != 0) begin
@@ -263,18 +263,6 @@ module dgf_tb_commit_monitor
         break;
       end
       dgf_ref_set_buserr(write_errors[0].kind, 64'(write_errors[0].addr));
-      void'(write_errors.pop_front());
-    end
-  endfunction
-
-  // An error that arrives in a CSR write's window while VALID was set at its read only sets
-  // OVERFLOW in the written value. The model takes it that way when the written value is its own
-  // with OVERFLOW added and a write error is still queued.
-  function automatic void keep_overflow(logic [63:0] seen);
-    logic [63:0] model;
-    model = dgf_ref_read_csr(int'(CsrMbuserr));
-    if (write_errors.size() != 0 && !seen[63] && !model[59] && seen == (model | 64'd1 << 59)) begin
-      void'(dgf_ref_write_csr(int'(CsrMbuserr), seen));
       void'(write_errors.pop_front());
     end
   endfunction
@@ -466,7 +454,6 @@ module dgf_tb_commit_monitor
     // csr write; counters and pending bits move under the model's feet
     if (retire.csr_valid[slot] && retire.csr_addr[slot] == CsrMbuserr) begin
       apply_write_errors(1'b1, retire.csr_value[slot]);
-      keep_overflow(retire.csr_value[slot]);
     end
     if (retire.csr_valid[slot] && retire.csr_addr[slot] != CsrMip &&
         retire.csr_addr[slot] != CsrSip && retire.csr_addr[slot][11:5] != CsrCounters) begin

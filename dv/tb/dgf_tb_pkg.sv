@@ -87,10 +87,6 @@ package dgf_tb_pkg;
     input int index
   );
   import "DPI-C" function longint unsigned dgf_ref_read_csr(input int csr);
-  import "DPI-C" function int dgf_ref_write_csr(
-    input int csr,
-    input longint unsigned value
-  );
   import "DPI-C" function int dgf_ref_tohost(output longint unsigned value);
   import "DPI-C" function int dgf_ref_config(
     input longint unsigned main_base,
