@@ -690,9 +690,9 @@ writes its CSR in one atomic step. These programs check both.
        long before is read once and cleared by a swap.
    * - ``core_mbuserr_double_race``
      - Two failed stores (0x240, then 0x248) sweep across the swap. The
-       first is kept with OVERFLOW for the second. When the first was read
-       and the second arrived in the window, OVERFLOW alone is left after
-       the write.
+       first is kept with OVERFLOW for the second when both reach one
+       record. When the first was read and the second arrived in the
+       window or after the write, the second is recorded afresh.
    * - ``core_mbuserr_irq_race``
      - The sweep with the bus-error interrupt enabled. Each record must be
        found once, by the swap or by the handler, whose ``mcause`` must be

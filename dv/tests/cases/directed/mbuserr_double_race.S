@@ -6,9 +6,9 @@
  * Two uncached stores fail back to back, at 0x240 and then 0x248, and their
  * errors sweep across a csrrw that swaps mbuserr with zero, as in
  * mbuserr_write_race. The first error is always the one kept, with OVERFLOW
- * for the second. When the first was read and the second came in the
- * window, the register after the write holds OVERFLOW alone. When the
- * second came after the write, it is recorded afresh.
+ * for the second when both reach the same record. When the first was read
+ * and the second came in the window or after the write, the second is
+ * recorded afresh.
  */
 #include "dgf_test.h"
 
@@ -70,7 +70,7 @@ main:
 
 /*
  * 10 both read: nothing left. 11 neither read: both left. 12 first read
- * alone: the second recorded afresh or as OVERFLOW. 13 any other first read.
+ * alone: the second recorded afresh. 13 any other first read.
  */
 check_round:
   li t1, FIRST_RECORD | OVERFLOW
@@ -89,8 +89,5 @@ check_round:
   bne a0, t1, dgf_fail
   CHECK 12
   li t1, SECOND_RECORD
-  beq a1, t1, 3f
-  li t1, OVERFLOW
   bne a1, t1, dgf_fail
-3:
   ret
