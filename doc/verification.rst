@@ -693,6 +693,15 @@ writes its CSR in one atomic step. These programs check both.
        first is kept with OVERFLOW for the second when both reach one
        record. When the first was read and the second arrived in the
        window or after the write, the second is recorded afresh.
+   * - ``core_mbuserr_window_second``
+     - In 120 rounds a failed store to 0x240 is recorded first, and then
+       the error of a failed store to 0x248 sweeps across the swap as in
+       ``core_mbuserr_write_race`` (``+axi_error_b_delays=1:1:1:12``).
+       Either the swap reads the first record with OVERFLOW and the second
+       swap reads 0, or the swap reads the first record alone and the
+       second swap reads the second (VALID, kind 2, address 0x248). A
+       failing round is printed with both values. The number of rounds of
+       each outcome is printed, and the test fails unless both occur.
    * - ``core_mbuserr_irq_race``
      - The sweep with the bus-error interrupt enabled. Each record must be
        found once, by the swap or by the handler, whose ``mcause`` must be

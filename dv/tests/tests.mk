@@ -42,7 +42,7 @@ TESTS_CORE_ONLY := misaligned misaligned_io misaligned_perm timer_irq ext_irq \
 # Spike has no bus errors, no mbuserr and no interrupt control register, and
 # may keep a reservation across a trap.
 TESTS_CORE_ONLY += dr8_store_fill_error amo_sc_forward_irq mem_write_errors mbuserr_write_race
-TESTS_CORE_ONLY += mbuserr_rmw_race mbuserr_double_race mbuserr_irq_race
+TESTS_CORE_ONLY += mbuserr_rmw_race mbuserr_double_race mbuserr_irq_race mbuserr_window_second
 # Spike's programmable counters count nothing
 TESTS_CORE_ONLY += hpm_events wrong_path_walk_fault tlb_pages tlb_thrash interp calls filter_smc
 TESTS_CORE_ONLY += filter_pages filter_fencei_alias filter_mode_switch filter_satp_switch
