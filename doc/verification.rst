@@ -707,6 +707,21 @@ writes its CSR in one atomic step. These programs check both.
        found once, by the swap or by the handler, whose ``mcause`` must be
        8000_0000_0000_0010, and nothing may be left pending. A record shows
        in ``mip`` bit 16 until it is swapped out.
+   * - ``core_counter_keep``
+     - 32 ``csrrs`` and then 32 ``csrrc`` of ``mcycle``, with a mask of 0
+       loaded from memory, must leave its advance within 2 cycles of the
+       advance of ``time``. The same writes to ``mhpmcounter3`` must leave
+       its advance equal to that of ``mhpmcounter4``, which counts the same
+       event (filled dispatch slots) and is stopped and started with it by
+       ``mcountinhibit``. Bit 62 of ``mcycle`` set by ``csrrs`` and cleared
+       by ``csrrc`` must leave the count going on. A ``csrr`` behind
+       ``csrw mcycle`` must read the written value plus a count 3 to 6
+       cycles smaller than a ``csrr`` behind a ``csrrs`` reads on top of
+       the value that ``csrrs`` read, because ``csrw`` drops the four cycles
+       from its read to its write (one more with the write's own cycle, and
+       one cycle of jitter either way). Each case runs on a cold and a warm
+       I-cache and logs its figures as perf lines. Spike's ``mcycle``
+       counts instructions, so it runs on the core only.
 
 Interrupts at the head
 ----------------------

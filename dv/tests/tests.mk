@@ -63,6 +63,8 @@ TESTS_CORE_ONLY += lsu_split_set
 TESTS_CORE_ONLY += lsu_split_rate
 # Spike keeps mcountinhibit at zero
 TESTS_CORE_ONLY += counters
+# Spike's mcycle counts instructions, and its programmable counters count nothing
+TESTS_CORE_ONLY += counter_keep
 # privileged random programs use the timer and interrupt devices
 TESTS_CORE_ONLY += $(addprefix randsys_,$(SYSTEM_SEEDS))
 TESTS_CORE_ONLY += lsu_split_perm_s_sv39
