@@ -690,14 +690,38 @@ writes its CSR in one atomic step. These programs check both.
        long before is read once and cleared by a swap.
    * - ``core_mbuserr_double_race``
      - Two failed stores (0x240, then 0x248) sweep across the swap. The
-       first is kept with OVERFLOW for the second. When the first was read
-       and the second arrived in the window, OVERFLOW alone is left after
-       the write.
+       first is kept with OVERFLOW for the second when both reach one
+       record. When the first was read and the second arrived in the
+       window or after the write, the second is recorded afresh.
+   * - ``core_mbuserr_window_second``
+     - In 120 rounds a failed store to 0x240 is recorded first, and then
+       the error of a failed store to 0x248 sweeps across the swap as in
+       ``core_mbuserr_write_race`` (``+axi_error_b_delays=1:1:1:12``).
+       Either the swap reads the first record with OVERFLOW and the second
+       swap reads 0, or the swap reads the first record alone and the
+       second swap reads the second (VALID, kind 2, address 0x248). A
+       failing round is printed with both values. The number of rounds of
+       each outcome is printed, and the test fails unless both occur.
    * - ``core_mbuserr_irq_race``
      - The sweep with the bus-error interrupt enabled. Each record must be
        found once, by the swap or by the handler, whose ``mcause`` must be
        8000_0000_0000_0010, and nothing may be left pending. A record shows
        in ``mip`` bit 16 until it is swapped out.
+   * - ``core_counter_keep``
+     - 32 ``csrrs`` and then 32 ``csrrc`` of ``mcycle``, with a mask of 0
+       loaded from memory, must leave its advance within 2 cycles of the
+       advance of ``time``. The same writes to ``mhpmcounter3`` must leave
+       its advance equal to that of ``mhpmcounter4``, which counts the same
+       event (filled dispatch slots) and is stopped and started with it by
+       ``mcountinhibit``. Bit 62 of ``mcycle`` set by ``csrrs`` and cleared
+       by ``csrrc`` must leave the count going on. A ``csrr`` behind
+       ``csrw mcycle`` must read the written value plus a count 3 to 6
+       cycles smaller than a ``csrr`` behind a ``csrrs`` reads on top of
+       the value that ``csrrs`` read, because ``csrw`` drops the four cycles
+       from its read to its write (one more with the write's own cycle, and
+       one cycle of jitter either way). Each case runs on a cold and a warm
+       I-cache and logs its figures as perf lines. Spike's ``mcycle``
+       counts instructions, so it runs on the core only.
 
 Interrupts at the head
 ----------------------
