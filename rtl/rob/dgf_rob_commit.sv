@@ -82,7 +82,7 @@ module dgf_rob_commit
   head_state_e                    state;
   head_state_e                    state_next;
   rob_id_t                        tail;
-  rob_count_t                     settled;
+  logic        [COMMIT_WIDTH-1:0] settled;
 
   // flush pipeline: decided, target known, driven
   logic                           flush_stage;
@@ -118,7 +118,7 @@ module dgf_rob_commit
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       slot_id[k]     = rob_add(head, ROB_IDX_W'(k));
-      present[k]     = (rob_count_t'(k) < settled);
+      present[k]     = settled[k];
       event_here[k]  = event_q.valid && (event_q.rob == slot_id[k]);
       head_only[k]   = (slot_entry[k].kind != KIND_PLAIN) || slot_entry[k].serialize;
       plain_ready[k] = present[k] && slot_done[k] && !event_here[k] && !head_only[k];
@@ -342,30 +342,36 @@ module dgf_rob_commit
   assign event_clear = flush_now;
   assign read_idx = head_next.idx;
 
-  rob_id_t    tail_next;
-  rob_count_t count_next;
-  rob_count_t settled_next;
-  rob_count_t remaining;
+  rob_id_t                       tail_next;
+  rob_count_t                    count_next;
+  rob_count_t                    remaining;
+  logic       [COMMIT_WIDTH-1:0] settled_next;
 
   always_comb begin
     remaining = count;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       if (commit_slot[k]) remaining = count - rob_count_t'(k + 1);
     end
-    tail_next    = tail;
-    count_next   = remaining;
-    settled_next = remaining;
+    tail_next  = tail;
+    count_next = remaining;
     if (flush_now) begin
-      tail_next    = head_next;
-      count_next   = '0;
-      settled_next = '0;
+      tail_next  = head_next;
+      count_next = '0;
     end else if (squash_now) begin
       tail_next  = rob_add(mispredict_rob, ROB_IDX_W'(1));
       count_next = rob_distance(head_next, mispredict_rob) + 1'b1;
-      if (count_next < settled_next) settled_next = count_next;
     end else if (alloc_accept) begin
       tail_next  = rob_add(tail, alloc_count);
       count_next = remaining + rob_count_t'(alloc_count);
+    end
+  end
+
+  // A head slot is settled once the array read of its entry has landed, so the entries allocated
+  // this cycle are not. A squash cuts the settled slots back with the window.
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      settled_next[k] = !flush_now && (remaining > rob_count_t'(k)) &&
+                        !(squash_now && (count_next <= rob_count_t'(k)));
     end
   end
 
