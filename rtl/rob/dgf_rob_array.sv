@@ -153,15 +153,25 @@ module dgf_rob_array
     end
   end
 
+  // head slots, read by bank as the entries are; a bank below the head's gives the next row
+  logic [ RobRowW-1:0]      head_row;
+  logic [ RobRowW-1:0]      head_next_row;
+  logic [RobBanks-1:0]      bank_done;
+  logic [RobBanks-1:0][4:0] bank_fflags;
+
+  assign head_row      = head_idx[ROB_IDX_W-1:RobBankW];
+  assign head_next_row = (head_row == RobRowW'(RobRows - 1)) ? '0 : head_row + 1'b1;
+
   always_comb begin
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      logic [  ROB_IDX_W:0] sum;
+    for (int b = 0; b < RobBanks; b++) begin
       logic [ROB_IDX_W-1:0] idx;
-      sum = {1'b0, head_idx} + (ROB_IDX_W + 1)'(k);
-      idx = (sum >= (ROB_IDX_W + 1)'(ROB_DEPTH)) ? ROB_IDX_W'(sum - (ROB_IDX_W + 1)'(ROB_DEPTH))
-                                                 : sum[ROB_IDX_W-1:0];
-      slot_done[k] = done_first[idx] && done_second[idx];
-      slot_fflags[k] = entry_fflags[idx];
+      idx = {(RobBankW'(b) >= head_idx[RobBankW-1:0]) ? head_row : head_next_row, RobBankW'(b)};
+      bank_done[b] = done_first[idx] && done_second[idx];
+      bank_fflags[b] = entry_fflags[idx];
+    end
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      slot_done[k]   = bank_done[RobBankW'(head_idx[RobBankW-1:0]+RobBankW'(k))];
+      slot_fflags[k] = bank_fflags[RobBankW'(head_idx[RobBankW-1:0]+RobBankW'(k))];
     end
   end
 
