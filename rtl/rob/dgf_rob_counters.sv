@@ -17,8 +17,8 @@ module dgf_rob_counters
 
     // the csr read port (the low bits of the number read), and whether a write sets or clears
     // bits of the value that was read
-    input logic        read_valid,
-    input logic [ 4:0] read_index,
+    input logic       read_valid,
+    input logic [4:0] read_index,
 
     input logic         write_valid,
     input logic  [11:0] write_addr,

@@ -338,17 +338,17 @@ module dgf_rob_csr
   end
 
   // bus errors as hardware records them
-  logic       buserr_read;
-  logic       buserr_any;
-  logic       buserr_both;
-  logic [2:0] buserr_in_kind;
-  paddr_t     buserr_in_addr;
-  logic       buserr_capture;
-  logic       buserr_collide;
-  logic       buserr_kept;
-  logic [2:0] kept_kind;
-  paddr_t     kept_addr;
-  logic       overflow_kept;
+  logic         buserr_read;
+  logic         buserr_any;
+  logic         buserr_both;
+  logic   [2:0] buserr_in_kind;
+  paddr_t       buserr_in_addr;
+  logic         buserr_capture;
+  logic         buserr_collide;
+  logic         buserr_kept;
+  logic   [2:0] kept_kind;
+  paddr_t       kept_addr;
+  logic         overflow_kept;
 
   assign buserr_read    = read_valid && (read_addr == CSR_MBUSERR);
   assign buserr_any     = dcache_buserr_valid || l2_buserr_valid;
