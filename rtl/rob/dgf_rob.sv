@@ -270,35 +270,35 @@ module dgf_rob
   );
 
   // csr file and counters
-  priv_e              priv;
-  logic               tsr;
-  logic               tw;
-  logic               tvm;
-  logic               irq_pending;
-  logic  [       4:0] irq_code;
-  logic               wfi_wake;
-  xlen_t              redirect_target;
-  logic  [      11:0] trace_addr;
-  xlen_t              trace_value;
-  logic               csr_write_valid;
-  logic  [      11:0] csr_write_addr;
-  xlen_t              csr_write_data;
-  logic               csr_write_keep;
-  logic               trap_valid;
-  logic               trap_interrupt;
-  logic  [       4:0] trap_code;
-  xlen_t              trap_tval;
-  xlen_t              trap_epc;
-  logic               xret_valid;
-  logic               xret_machine;
-  logic               commit_fs_dirty;
-  logic  [       4:0] commit_fflags;
-  logic  [       3:0] retired;
-  logic  [       8:0] count_inhibit;
-  xlen_t [NumHpm-1:0] hpm_event;
-  xlen_t              mcycle;
-  xlen_t              minstret;
-  xlen_t [NumHpm-1:0] hpm_counter;
+  priv_e                   priv;
+  logic                    tsr;
+  logic                    tw;
+  logic                    tvm;
+  logic                    irq_pending;
+  logic       [       4:0] irq_code;
+  logic                    wfi_wake;
+  xlen_t                   redirect_target;
+  logic       [      11:0] trace_addr;
+  xlen_t                   trace_value;
+  logic                    csr_write_valid;
+  logic       [      11:0] csr_write_addr;
+  xlen_t                   csr_write_data;
+  logic                    csr_write_keep;
+  logic                    trap_valid;
+  logic                    trap_interrupt;
+  logic       [       4:0] trap_code;
+  xlen_t                   trap_tval;
+  xlen_t                   trap_epc;
+  logic                    xret_valid;
+  logic                    xret_machine;
+  logic                    commit_fs_dirty;
+  logic       [       4:0] commit_fflags;
+  logic       [       3:0] retired;
+  logic       [       8:0] count_inhibit;
+  hpm_event_t [NumHpm-1:0] hpm_event;
+  xlen_t                   mcycle;
+  xlen_t                   minstret;
+  xlen_t      [NumHpm-1:0] hpm_counter;
 
   dgf_rob_csr u_csr (
       .clk                (clk),

@@ -5,8 +5,8 @@ module dgf_rob_counters
     input logic clk,
     input logic rst_n,
 
-    input logic  [       8:0] count_inhibit,
-    input xlen_t [NumHpm-1:0] hpm_event,
+    input logic       [       8:0] count_inhibit,
+    input hpm_event_t [NumHpm-1:0] hpm_event,
 
     // instructions retired, fused pairs counting two
     input logic [3:0] retired,
@@ -93,11 +93,11 @@ module dgf_rob_counters
   always_comb begin
     for (int i = 0; i < NumHpm; i++) begin
       hpm_count[i] = '0;
-      if (hpm_event[i] < XLEN'(NumEvents)) begin
+      if (hpm_event[i] < hpm_event_t'(NumEvents)) begin
         hpm_count[i] = 3'(event_pulse[EventSelectWidth'(hpm_event[i])]);
       end
       for (int index = 0; index < CountEvents; index++) begin
-        if (hpm_event[i] == XLEN'(SlotEventFirst + index)) hpm_count[i] = event_count[index];
+        if (hpm_event[i] == hpm_event_t'(SlotEventFirst + index)) hpm_count[i] = event_count[index];
       end
     end
   end

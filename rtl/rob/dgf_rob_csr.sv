@@ -51,11 +51,11 @@ module dgf_rob_csr
     input logic [4:0] commit_fflags,
 
     // counters
-    input  xlen_t              mcycle,
-    input  xlen_t              minstret,
-    input  xlen_t [NumHpm-1:0] hpm_counter,
-    output logic  [       8:0] count_inhibit,
-    output xlen_t [NumHpm-1:0] hpm_event,
+    input  xlen_t                   mcycle,
+    input  xlen_t                   minstret,
+    input  xlen_t      [NumHpm-1:0] hpm_counter,
+    output logic       [       8:0] count_inhibit,
+    output hpm_event_t [NumHpm-1:0] hpm_event,
 
     // head checks
     output priv_e priv,
@@ -123,6 +123,7 @@ module dgf_rob_csr
   logic   [        4:0]               fflags;
   logic   [        2:0]               frm;
   xlen_t  [ NumHpm-1:0]               mhpmevent;
+  logic   [ NumHpm-1:0]               mhpmevent_high;
   logic                               buserr_valid;
   logic   [        2:0]               buserr_kind;
   logic                               buserr_overflow;
@@ -428,6 +429,7 @@ module dgf_rob_csr
       fflags          <= '0;
       frm             <= '0;
       mhpmevent       <= '0;
+      mhpmevent_high  <= '0;
       buserr_valid    <= 1'b0;
       buserr_kind     <= '0;
       buserr_overflow <= 1'b0;
@@ -463,6 +465,7 @@ module dgf_rob_csr
         if ((write_addr[11:5] == 7'b0011_001) && (write_addr[4:0] >= 5'(HpmFirst)) &&
             (write_addr[4:0] <= 5'(HpmFirst + NumHpm - 1))) begin
           mhpmevent[3'(write_addr[4:0]-5'(HpmFirst))] <= write_data;
+          mhpmevent_high[3'(write_addr[4:0]-5'(HpmFirst))] <= |write_data[XLEN-1:HpmEventW];
         end
         unique case (write_addr)
           CSR_FFLAGS:        fflags <= write_data[4:0];
@@ -626,7 +629,14 @@ module dgf_rob_csr
   assign tw            = status_tw;
   assign tvm           = status_tvm;
   assign count_inhibit = mcountinhibit;
-  assign hpm_event     = mhpmevent;
+
+  // The counters decode the low bits of each selector. Whether the bits above them are all zero is
+  // kept in a flag at the write, so the wide compare stays off the counting path.
+  always_comb begin
+    for (int i = 0; i < NumHpm; i++) begin
+      hpm_event[i] = {mhpmevent_high[i], mhpmevent[i][HpmEventW-1:0]};
+    end
+  end
 
   assign csr.priv      = priv_q;
   assign csr.ls_priv   = status_mprv ? priv_e'(status_mpp) : priv_q;

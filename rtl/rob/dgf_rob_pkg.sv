@@ -11,6 +11,11 @@ package dgf_rob_pkg;
   localparam int HpmFirst = 3;
   localparam int NumHpm = 6;
 
+  // an event selector as the counters decode it: its low bits, topped by a bit that is set when
+  // any higher bit of the selector is
+  localparam int HpmEventW = 6;
+  typedef logic [HpmEventW:0] hpm_event_t;
+
   // entry array banks, one per commit slot
   localparam int RobBanks = COMMIT_WIDTH;
   localparam int RobRows = ROB_DEPTH / RobBanks;
