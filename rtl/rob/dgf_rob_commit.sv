@@ -313,17 +313,12 @@ module dgf_rob_commit
   end
 
   // commit count and window movement
-  logic    [ROB_IDX_W-1:0] commit_count;
   logic    [ROB_IDX_W-1:0] alloc_count;
   rob_id_t                 head_next;
   logic                    squash_now;
 
   always_comb begin
-    commit_count = '0;
-    alloc_count  = '0;
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      commit_count = commit_count + ROB_IDX_W'(commit_slot[k]);
-    end
+    alloc_count = '0;
     for (int j = 0; j < RENAME_WIDTH; j++) begin
       alloc_count = alloc_count + ROB_IDX_W'(alloc_request[j]);
     end
@@ -347,6 +342,16 @@ module dgf_rob_commit
   rob_count_t                    remaining;
   logic       [COMMIT_WIDTH-1:0] settled_next;
 
+  // the window left by a squash, for each number of commits in the same cycle
+  rob_count_t [  COMMIT_WIDTH:0] squash_count;
+
+  always_comb begin
+    squash_count[0] = rob_distance(head, mispredict_rob) + 1'b1;
+    for (int k = 1; k <= COMMIT_WIDTH; k++) begin
+      squash_count[k] = rob_distance(rob_add(head, ROB_IDX_W'(k)), mispredict_rob) + 1'b1;
+    end
+  end
+
   always_comb begin
     remaining = count;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
@@ -359,7 +364,10 @@ module dgf_rob_commit
       count_next = '0;
     end else if (squash_now) begin
       tail_next  = rob_add(mispredict_rob, ROB_IDX_W'(1));
-      count_next = rob_distance(head_next, mispredict_rob) + 1'b1;
+      count_next = squash_count[0];
+      for (int k = 0; k < COMMIT_WIDTH; k++) begin
+        if (commit_slot[k]) count_next = squash_count[k+1];
+      end
     end else if (alloc_accept) begin
       tail_next  = rob_add(tail, alloc_count);
       count_next = remaining + rob_count_t'(alloc_count);
