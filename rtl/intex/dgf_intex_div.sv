@@ -70,7 +70,8 @@ module dgf_intex_div
   rem_t                carry_q;
   xlen_t               quotient_q;
   xlen_t               quotient_minus_q;
-  xlen_t               shifted_remainder_q;
+  xlen_t               quotient_minus_two_q;
+  logic                result_sign_q;
   logic   [CountW-1:0] count_q;
   xlen_t               result_q;
   logic                granted_q;
@@ -214,9 +215,11 @@ module dgf_intex_div
     second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
   end
 
-  // quotient digits converted on the fly, keeping the quotient and the quotient less one
+  // quotient digits converted on the fly, keeping the quotient and the quotient less one and
+  // less two
   xlen_t next_quotient;
   xlen_t next_quotient_minus;
+  xlen_t next_quotient_minus_two;
 
   always_comb begin
     xlen_t quotient;
@@ -227,6 +230,7 @@ module dgf_intex_div
     digits = {first_digit, second_digit};
     // the low two bits of a digit and of the digit less one are the same modulo 4 on
     // either branch
+    next_quotient_minus_two = '0;
     for (int step = 1; step >= 0; step--) begin
       xlen_t plain;
       xlen_t borrowed;
@@ -234,6 +238,10 @@ module dgf_intex_div
       plain = quotient << 2;
       borrowed = quotient_minus << 2;
       less = digits[step][1:0] - 2'd1;
+      if (step == 0) begin
+        next_quotient_minus_two = ((digits[step] == 3'sd2) ? plain : borrowed) |
+            xlen_t'({~digits[step][1], digits[step][0]});
+      end
       quotient = ((digits[step] >= 0) ? plain : borrowed) | xlen_t'(digits[step][1:0]);
       quotient_minus = ((digits[step] > 0) ? plain : borrowed) | xlen_t'(less);
     end
@@ -241,24 +249,40 @@ module dgf_intex_div
     next_quotient_minus = quotient_minus;
   end
 
-  // rem: a negative residual takes the quotient less one and the divisor added back
-  rem_t residual;
-  csa_t restore;
+  // rem: a negative residual takes the quotient less one and the divisor added back, and
+  // both results take their signs here. A negative remainder is the complement of the
+  // residual summed less one, and a negative quotient the complement of the quotient less
+  // one, so no carry chain follows the adders and none is left for fix.
+  logic  lower;
+  csa_t  lowered;
+  rem_t  low_sum;
+  rem_t  low_carry;
+  rem_t  residual;
+  csa_t  restore;
+  logic  residual_zero;
+  logic  residual_negative;
+  rem_t  corrected;
+  rem_t  remainder_word;
+  xlen_t quotient_final;
   // the restored residual is below the divisor, so its top bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
-  rem_t restored;
-  logic residual_carry;
-  logic restored_carry;
+  rem_t  restored;
+  logic  residual_carry;
+  logic  restored_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign restore = csa(sum_q, carry_q, divisor_scaled, 1'b0);
+  assign lower = remainder_q && negate_remainder_q;
+  assign lowered = csa(sum_q, carry_q, '1, 1'b0);
+  assign low_sum = lower ? lowered.sum_word : sum_q;
+  assign low_carry = lower ? lowered.carry_word : carry_q;
+  assign restore = csa(low_sum, low_carry, divisor_scaled, 1'b0);
 
   dgf_intex_adder #(
       .WIDTH (RemW),
       .CHUNKS(6)
   ) u_residual (
-      .a        (sum_q),
-      .b        (carry_q),
+      .a        (low_sum),
+      .b        (low_carry),
       .carry_in (1'b0),
       .sum      (residual),
       .carry_out(residual_carry)
@@ -275,31 +299,26 @@ module dgf_intex_div
       .carry_out(restored_carry)
   );
 
-  // fix: undo the normalization and the signs, and the cases the ISA fixes
-  xlen_t magnitude;
-  xlen_t negated;
-  logic  negate;
-  xlen_t finished;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  negated_carry;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign magnitude = remainder_q ? (shifted_remainder_q >> lead_q) : quotient_q;
-  assign negate = remainder_q ? negate_remainder_q : negate_quotient_q;
-
-  dgf_intex_adder #(
-      .WIDTH (XLEN),
-      .CHUNKS(4)
-  ) u_negate (
-      .a        (~magnitude),
-      .b        ('0),
-      .carry_in (1'b1),
-      .sum      (negated),
-      .carry_out(negated_carry)
-  );
+  // The lowered sum is negative also for a zero residual. Two words sum to all ones exactly
+  // when one is the complement of the other, which finds that case without the carries.
+  assign residual_zero = &(low_sum ^ low_carry);
+  assign residual_negative = residual[RemW-1] && !(lower && residual_zero);
+  assign corrected = residual_negative ? restored : residual;
+  assign remainder_word = lower ? ~corrected : corrected;
 
   always_comb begin
-    finished = negate ? negated : magnitude;
+    if (negate_quotient_q) begin
+      quotient_final = residual_negative ? ~quotient_minus_two_q : ~quotient_minus_q;
+    end else begin
+      quotient_final = residual_negative ? quotient_minus_q : quotient_q;
+    end
+  end
+
+  // fix: undo the normalization, and the cases the ISA fixes
+  xlen_t finished;
+
+  always_comb begin
+    finished = remainder_q ? xlen_t'($signed({result_sign_q, result_q}) >>> lead_q) : result_q;
     if (by_zero_q) finished = remainder_q ? dividend_in_q : '1;
     else if (short_q) finished = remainder_q ? dividend_in_q : '0;
     if (word_q) finished = {{32{finished[31]}}, finished[31:0]};
@@ -389,23 +408,20 @@ module dgf_intex_div
         sum_q <= setup_sum;
         carry_q <= '0;
         quotient_q <= '0;
-        quotient_minus_q <= '0;
+        quotient_minus_q <= '1;
       end
       DIV_ITER: begin
         sum_q <= second.sum_word;
         carry_q <= second.carry_word;
         quotient_q <= next_quotient;
         quotient_minus_q <= next_quotient_minus;
+        quotient_minus_two_q <= next_quotient_minus_two;
         count_q <= count_q - CountW'(1);
       end
+      // the remainder is still shifted by the divisor's normalization
       DIV_REM: begin
-        // the corrected residual is the remainder shifted by the divisor's normalization
-        if (residual[RemW-1]) begin
-          quotient_q <= quotient_minus_q;
-          shifted_remainder_q <= restored[FracW+:XLEN];
-        end else begin
-          shifted_remainder_q <= residual[FracW+:XLEN];
-        end
+        result_q <= remainder_q ? remainder_word[FracW+:XLEN] : quotient_final;
+        result_sign_q <= remainder_q && remainder_word[FracW+XLEN];
       end
       DIV_FIX: result_q <= finished;
       default: ;

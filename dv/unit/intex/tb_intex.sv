@@ -704,6 +704,14 @@ module tb_intex;
     for (int n = 0; n < count; n++) begin
       run_div(dops[$urandom_range(0, 7)], corner(), corner(), latency);
     end
+    // exact multiples, so that a remainder of either sign is zero
+    for (int n = 0; n < 100; n++) begin
+      xlen_t divisor;
+      xlen_t multiple;
+      divisor  = corner();
+      multiple = $urandom_range(0, 1) ? xlen_t'($urandom) : -xlen_t'($urandom_range(0, 1000));
+      run_div(dops[$urandom_range(0, 7)], divisor * multiple, divisor, latency);
+    end
     // early exit: a short dividend finishes sooner than a full-width one
     grant_random = 1'b0;
     run_div(MD_DIVU, 64'd100, 64'd7, div_latency_short);
