@@ -207,7 +207,7 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    36,641    43,633       0     45.6     0     313.2      7.7    1152.1     45.8        73    pass
+dgf_intex                    36,801    44,246       0     45.7     0     296.8      8.4    1138.5     56.9       188    pass
 dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
 dgf_fetch                    29,522    37,959      20     32.7     0     219.2      8.0     908.9     23.6       145    pass
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
@@ -273,12 +273,13 @@ virtual clock. Its worst setup path at WC (253.3 ps, against 56.9 ps in
 that run) runs from the D2 register of the slots (``d2_slots``) to the
 output register ``out_offset``.
 
-dgf_intex gains 6,992 cells in layout, of which 3,363 are hold buffers. Its
-worst setup path at WC (313.2 ps) runs from the ``exec_alu1.src1_bypass``
-input to the write-back register ``wb_data_q``. The synthesis of the same
-run, with ideal clocks and wires estimated by fan-out before any repair, put
-its worst slack at -109.5 ps, on the ALU0 write-back from
-``exec_alu0.uop`` into ``wb_data_q``.
+dgf_intex gains 7,445 cells in layout, of which 3,547 are hold buffers. Its
+worst setup path at WC (296.8 ps) runs from the ``wb_fp1_int.valid`` input
+to the write-back register ``wb_data_q``. The synthesis of the same run,
+with ideal clocks and wires estimated by fan-out before any repair, put its
+worst slack at -50.5 ps, in the divider's iteration (``u_div.sum_q``). This
+RTL applies the divider's signs in its correction cycle, and was laid out
+with four threads on a machine shared with other layout and synthesis runs.
 
 dgf_rob gains 14,400 cells in layout, of which 7,856 are hold buffers. Its
 worst setup path at WC (456.4 ps) runs from the

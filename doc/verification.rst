@@ -844,7 +844,10 @@ table. On the RTL in which a write of
 and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
 field, the synthesized netlists of dgf_rob and dgf_intex were proved again
 with four threads (12 s and 25 s), and so were the routed netlists of their
-layouts on that RTL (9 s and 22 s), the times in the table. Both checks
+layouts on that RTL (9 s and 22 s), the times in the table for dgf_rob.
+After the integer divider took its signs in the correction cycle, the
+synthesized netlist of dgf_intex and the routed netlist of its new layout
+were proved with eight threads (43 s and 52 s, the times in the table). Both checks
 were also run once on a netlist with a planted fault, and both failed: the
 proof of dgf_dispatch's routed netlist with two output buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -883,7 +886,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_intex
      - synthesized
-     - 25
+     - 43
      - equivalent
    * - dgf_fpu
      - synthesized
@@ -935,7 +938,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_intex
      - routed
-     - 22
+     - 52
      - equivalent
    * - dgf_fpu
      - routed

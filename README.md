@@ -98,7 +98,7 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 456.4 and 313.2 ps, worst hold slack at BC 8.0, 7.2 and 7.7 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_sq pass on the RTL that ships (worst setup slack at WC 159.2 and 127.9 ps, worst hold slack at BC 9.5 and 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 456.4 and 296.8 ps, worst hold slack at BC 8.0, 7.2 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_sq pass on the RTL that ships (worst setup slack at WC 159.2 and 127.9 ps, worst hold slack at BC 9.5 and 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_sq on the RTL that ships, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
@@ -133,7 +133,7 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
-| dgf_intex | 36,641 | 0 | 40,000 | -109.5 |
+| dgf_intex | 36,801 | 0 | 40,000 | -50.5 |
 | dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
 | dgf_lsu | 97,205 | 6 | 45,000 | -42.9 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
@@ -174,7 +174,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
 - The core is 499,706 cells in the last run of `make synth`, 294 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by several thousand cells. With and without the three function-preserving LSU timing changes, in each combination, the core gave 497,135 to 502,623 cells, the latter with all three of them. The area target is therefore met in this run only by less than that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (97,205 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 261.6 ps in the last run, led by the issue queues' source state (-261.6 ps), the FMA's fourth stage (-215.9), the FP divider's iteration (-208.8) and the issue queues' free entries and age swap (-208.1 and -204.2), table above. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead: the same RTL always gives the same figure, but the RTL before this release's interrupt-gate, SEIP, side-effect, filter and LR-fault changes gave -305.8 ps, all five changes together -672.5 ps, each of them left out in turn -320.5 to -399.6 ps, and the mends of mbuserr and of the CSR write intent alone -299.2 ps. Of the LSU timing changes, registering the load pipe's I/O refusal a stage early and keeping the store queue's ordering frontier decoded were kept (-261.6 ps); the LR's own side-effect flag as well gave -579.5 ps and 502,623 cells, and was left out. One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 109.5 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 42.9 ps, against its earlier figure of 0.7 ps, on the same output path from the load queue's head to the replay wakeup (`wakeup.replay_pdst_valid`); dgf_rob meets the clock (+11.4 ps). With the LR's own side-effect flag dgf_lsu met the clock (+1.5 ps), and with the I/O refusal change alone (+2.9 ps), but the whole core then missed by 579.5 and 531.9 ps. Each unit that `make pnr` passes meets the clock at both corners after layout. This is the third round of timing fixes on the whole core, and the core's figure and dgf_lsu's are listed here as missed.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 261.6 ps in the last run, led by the issue queues' source state (-261.6 ps), the FMA's fourth stage (-215.9), the FP divider's iteration (-208.8) and the issue queues' free entries and age swap (-208.1 and -204.2), table above. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead: the same RTL always gives the same figure, but the RTL before this release's interrupt-gate, SEIP, side-effect, filter and LR-fault changes gave -305.8 ps, all five changes together -672.5 ps, each of them left out in turn -320.5 to -399.6 ps, and the mends of mbuserr and of the CSR write intent alone -299.2 ps. Of the LSU timing changes, registering the load pipe's I/O refusal a stage early and keeping the store queue's ordering frontier decoded were kept (-261.6 ps); the LR's own side-effect flag as well gave -579.5 ps and 502,623 cells, and was left out. One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 50.5 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 42.9 ps, against its earlier figure of 0.7 ps, on the same output path from the load queue's head to the replay wakeup (`wakeup.replay_pdst_valid`); dgf_rob meets the clock (+11.4 ps). With the LR's own side-effect flag dgf_lsu met the clock (+1.5 ps), and with the I/O refusal change alone (+2.9 ps), but the whole core then missed by 579.5 and 531.9 ps. Each unit that `make pnr` passes meets the clock at both corners after layout. This is the third round of timing fixes on the whole core, and the core's figure and dgf_lsu's are listed here as missed.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
