@@ -19,17 +19,12 @@ module dgf_lsu_forward
 );
 
   // the youngest older store of each lane, where below marks the entries under the load's own
+  logic [SQ_DEPTH-1:0][7:0] select;
+  logic [7:0] std_lanes;
+  logic [7:0] atomic_lanes;
+
   always_comb begin
-    logic [7:0] std_lanes;
-    logic [7:0] atomic_lanes;
-    logic [SQ_DEPTH-1:0][7:0] select;
-    logic [SQ_IDX_W-1:0] std_index;
-    logic [SQ_IDX_W-1:0] atomic_index;
-    std_lanes    = '0;
-    atomic_lanes = '0;
-    std_index    = '0;
-    atomic_index = '0;
-    value        = '0;
+    value = '0;
     for (int b = 0; b < 8; b++) begin
       logic [SQ_DEPTH-1:0] lane;
       logic [SQ_DEPTH-1:0] pick;
@@ -45,16 +40,41 @@ module dgf_lsu_forward
       atomic_lanes[b] = |(pick & atomic_entry);
       std_lanes[b]    = |(pick & data_missing);
     end
-    for (int b = 7; b >= 0; b--) begin
-      logic [SQ_DEPTH-1:0] column;
-      for (int e = 0; e < SQ_DEPTH; e++) column[e] = select[e][b];
-      if (std_lanes[b]) std_index = sq_encode(column);
-      if (atomic_lanes[b]) atomic_index = sq_encode(column);
+  end
+
+  // The lowest waiting lane names the store. Its index and wrap bit come from that lane's
+  // one-hot column, so neither waits for a chain of lane compares. With no lane waiting, the ID
+  // names entry 0.
+  logic [7:0] std_first;
+  logic [7:0] atomic_first;
+  logic [SQ_DEPTH-1:0] std_column;
+  logic [SQ_DEPTH-1:0] atomic_column;
+  logic [SQ_DEPTH-1:0] from_head;
+
+  always_comb begin
+    logic std_seen;
+    logic atomic_seen;
+    std_seen    = 1'b0;
+    atomic_seen = 1'b0;
+    for (int b = 0; b < 8; b++) begin
+      std_first[b]    = std_lanes[b] && !std_seen;
+      atomic_first[b] = atomic_lanes[b] && !atomic_seen;
+      std_seen        = std_seen || std_lanes[b];
+      atomic_seen     = atomic_seen || atomic_lanes[b];
     end
-    data_wait    = |std_lanes;
-    data_wait_sq = sq_entry_id(std_index, head);
-    atomic    = |atomic_lanes;
-    atomic_sq = sq_entry_id(atomic_index, head);
+    for (int e = 0; e < SQ_DEPTH; e++) begin
+      std_column[e]    = |(select[e] & std_first);
+      atomic_column[e] = |(select[e] & atomic_first);
+      from_head[e]     = (e >= int'(head.idx));
+    end
+    data_wait = |std_lanes;
+    data_wait_sq.idx = sq_encode(std_column);
+    data_wait_sq.wrap = ((|(std_column & from_head)) || (!data_wait && from_head[0])) ?
+        head.wrap : !head.wrap;
+    atomic = |atomic_lanes;
+    atomic_sq.idx = sq_encode(atomic_column);
+    atomic_sq.wrap    = ((|(atomic_column & from_head)) || (!atomic && from_head[0])) ?
+        head.wrap : !head.wrap;
   end
 
 endmodule

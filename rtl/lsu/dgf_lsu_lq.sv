@@ -99,12 +99,15 @@ module dgf_lsu_lq
   preg_t                                 pdst          [LQ_DEPTH];
   logic       [LQ_DEPTH-1:0]             pdst_valid;
   logic       [LQ_DEPTH-1:0]             pdst_fp;
+  logic       [LQ_DEPTH-1:0]             crossing;
   rob_id_t                               rob           [LQ_DEPTH];
   sq_id_t                                sq            [LQ_DEPTH];
   sq_id_t                                named_store   [LQ_DEPTH];
 
   lq_id_t                                head_id;
   lq_id_t                                tail_id;
+  // the picks read the head's index decoded, so their age masks start at a register
+  logic       [LQ_DEPTH-1:0]             from_head;
 
   // a prefix or in log steps; the carry chain of bits & -bits would ripple across the queue
   function automatic logic [LQ_DEPTH-1:0] lowest_one(logic [LQ_DEPTH-1:0] bits);
@@ -114,9 +117,17 @@ module dgf_lsu_lq
     return bits & ~(seen << 1);
   endfunction
 
-  function automatic logic [LQ_DEPTH-1:0] first_from(logic [LQ_DEPTH-1:0] bits, lq_idx_t start);
+  function automatic logic [LQ_DEPTH-1:0] at_or_after(lq_idx_t start);
+    logic [LQ_DEPTH-1:0] mask;
+    for (int e = 0; e < LQ_DEPTH; e++) mask[e] = (e >= int'(start));
+    return mask;
+  endfunction
+
+  // the first of bits in queue order, where from_start marks the entries at or after the start
+  function automatic logic [LQ_DEPTH-1:0] first_from(logic [LQ_DEPTH-1:0] bits,
+                                                     logic [LQ_DEPTH-1:0] from_start);
     logic [LQ_DEPTH-1:0] upper;
-    for (int e = 0; e < LQ_DEPTH; e++) upper[e] = bits[e] && (e >= int'(start));
+    upper = bits & from_start;
     return (|upper) ? lowest_one(upper) : lowest_one(bits);
   endfunction
 
@@ -168,14 +179,16 @@ module dgf_lsu_lq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_id <= '0;
-      tail_id <= '0;
-      lq_free <= (LQ_IDX_W + 1)'(LQ_DEPTH);
+      head_id   <= '0;
+      tail_id   <= '0;
+      from_head <= '1;
+      lq_free   <= (LQ_IDX_W + 1)'(LQ_DEPTH);
       for (int k = 0; k < RENAME_WIDTH; k++) next_lq[k] <= lq_add('0, 3'(k));
     end else begin
-      head_id <= head_next;
-      tail_id <= tail_next;
-      lq_free <= (LQ_IDX_W + 1)'(LQ_DEPTH) - count_next;
+      head_id   <= head_next;
+      tail_id   <= tail_next;
+      from_head <= at_or_after(head_next.idx);
+      lq_free   <= (LQ_IDX_W + 1)'(LQ_DEPTH) - count_next;
       for (int k = 0; k < RENAME_WIDTH; k++) next_lq[k] <= lq_add(tail_next, 3'(k));
     end
   end
@@ -228,44 +241,69 @@ module dgf_lsu_lq
 
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) open_mask[e] = valid[e] && (state[e] != LQ_DONE);
-    oldest_open   = first_from(open_mask, head_id.idx);
+    oldest_open   = first_from(open_mask, from_head);
     split_allowed = (|(oldest_open & phase)) ? '1 : oldest_open;
   end
 
   // replay select, oldest first; the load pipe drops a pick that a kill takes. The lower half
   // of a split load waits until a split buffer is free for it.
-  logic [LQ_DEPTH-1:0] crossing;
-  logic [LQ_DEPTH-1:0] ready_mask;
-  logic [LQ_DEPTH-1:0] replay_pick;
-  lq_idx_t replay_index;
+  logic    [LQ_DEPTH-1:0] ready_plain;
+  logic    [LQ_DEPTH-1:0] ready_last;
+  logic    [LQ_DEPTH-1:0] pick_plain;
+  logic    [LQ_DEPTH-1:0] pick_any;
+  logic                   last_allowed;
+  logic    [LQ_DEPTH-1:0] replay_pick;
+  lq_idx_t                replay_index;
 
+  // A lower half that needs the last free buffer may go only where split_allowed lets it. Both
+  // picks are formed beside the oldest-open search, not after it, and give the same entry because
+  // every ready load is open.
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      crossing[e] = crosses(page_offset[e][2:0], size[e]);
-      ready_mask[e] = valid[e] && (state[e] == LQ_READY) &&
-          (!crossing[e] || phase[e] || bus_error[e] || split_room ||
-           (split_free && split_allowed[e]));
+      ready_plain[e] = valid[e] && (state[e] == LQ_READY) &&
+          (!crossing[e] || phase[e] || bus_error[e] || split_room);
+      ready_last[e] = valid[e] && (state[e] == LQ_READY) && crossing[e] && split_free;
     end
-    replay_pick  = first_from(ready_mask, head_id.idx);
+    pick_plain   = first_from(ready_plain, from_head);
+    pick_any     = first_from(ready_plain | ready_last, from_head);
+    last_allowed = |(oldest_open & (phase | ready_last));
+    replay_pick  = last_allowed ? pick_any : pick_plain;
     replay_index = encode(replay_pick);
   end
 
+  // each entry's replay fields are formed ahead of the pick and selected by its one-hot vector
+  pass_e [LQ_DEPTH-1:0] entry_pass;
+  logic  [LQ_DEPTH-1:0] entry_woken;
+
   always_comb begin
-    lq_idx_t r;
-    r                 = replay_index;
-    replay.valid      = |replay_pick;
-    replay.lq.idx     = r;
-    replay.lq.wrap    = (r >= head_id.idx) ? head_id.wrap : !head_id.wrap;
-    replay.pdst       = pdst[r];
-    replay.pdst_valid = pdst_valid[r];
-    replay.pdst_fp    = pdst_fp[r];
-    if (bus_error[r]) replay.pass = PASS_FAULT;
-    else if (head_data[r]) replay.pass = PASS_HEAD_DATA;
-    else if (crossing[r] && (phase[r] ^ upper_half[r])) replay.pass = PASS_SPLIT_HI;
-    else replay.pass = PASS_NORMAL;
-    replay.held = phase[r];
-    replay.woken = pdst_valid[r] && ((replay.pass == PASS_NORMAL && !head_op[r] && !crossing[r]) ||
-                                     (crossing[r] && phase[r]) || replay.pass == PASS_HEAD_DATA);
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      if (bus_error[e]) entry_pass[e] = PASS_FAULT;
+      else if (head_data[e]) entry_pass[e] = PASS_HEAD_DATA;
+      else if (crossing[e] && (phase[e] ^ upper_half[e])) entry_pass[e] = PASS_SPLIT_HI;
+      else entry_pass[e] = PASS_NORMAL;
+      entry_woken[e] = pdst_valid[e] &&
+          ((entry_pass[e] == PASS_NORMAL && !head_op[e] && !crossing[e]) ||
+           (crossing[e] && phase[e]) || entry_pass[e] == PASS_HEAD_DATA);
+    end
+  end
+
+  always_comb begin
+    logic [$bits(pass_e)-1:0] pass_bits;
+    pass_bits         = '0;
+    // the bits that the pipe needs first take the choice between the picks last
+    replay.valid      = last_allowed ? |(ready_plain | ready_last) : |ready_plain;
+    replay.woken      = last_allowed ? |(pick_any & entry_woken) : |(pick_plain & entry_woken);
+    replay.lq.idx     = replay_index;
+    replay.lq.wrap    = (|(replay_pick & from_head)) ? head_id.wrap : !head_id.wrap;
+    replay.pdst       = '0;
+    replay.pdst_valid = |(replay_pick & pdst_valid);
+    replay.pdst_fp    = |(replay_pick & pdst_fp);
+    replay.held       = |(replay_pick & phase);
+    for (int e = 0; e < LQ_DEPTH; e++) begin
+      replay.pdst = replay.pdst | ({$bits(preg_t) {replay_pick[e]}} & pdst[e]);
+      pass_bits   = pass_bits | ({$bits(pass_e) {replay_pick[e]}} & entry_pass[e]);
+    end
+    replay.pass = pass_e'(pass_bits);
   end
 
   // The payload array is read at every pick and written only by a load's first pass, which
@@ -348,7 +386,7 @@ module dgf_lsu_lq
     logic [LQ_DEPTH-1:0] done_hit;
     logic [LQ_DEPTH-1:0] oldest;
     for (int e = 0; e < LQ_DEPTH; e++) done_hit[e] = hit[e] && done_mask[e];
-    oldest      = first_from(done_hit, head_id.idx);
+    oldest      = first_from(done_hit, from_head);
     mark_report = |done_hit;
     mark_rob    = '0;
     for (int e = 0; e < LQ_DEPTH; e++)
@@ -358,9 +396,7 @@ module dgf_lsu_lq
   // the wrap bit comes from the one-hot pick, so it does not wait for the encoder
   always_comb begin
     logic [LQ_DEPTH-1:0] pick;
-    logic [LQ_DEPTH-1:0] from_head;
-    for (int e = 0; e < LQ_DEPTH; e++) from_head[e] = (e >= int'(head_id.idx));
-    pick               = first_from(match, head_id.idx);
+    pick               = first_from(match, from_head);
     search_hit         = |match;
     search_hit_lq.idx  = encode(pick);
     search_hit_lq.wrap = (|(pick & from_head)) ? head_id.wrap : !head_id.wrap;
@@ -471,6 +507,7 @@ module dgf_lsu_lq
         pdst[e]        <= fill.pdst;
         pdst_valid[e]  <= fill.pdst_valid;
         pdst_fp[e]     <= fill.pdst_fp;
+        crossing[e]    <= crosses(fill.vaddr[2:0], fill.size);
         rob[e]         <= fill.rob;
         sq[e]          <= fill.sq;
       end
