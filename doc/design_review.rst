@@ -485,3 +485,42 @@ section of the front-end chapter.
      - None needed. ``sfence.vma`` ends in a commit flush, which redirects
        fetch and ends the hold.
      - ``tb_fetch`` (sfence.vma check); ``sfence_fetch_other_page.S``
+
+CSR read-to-write window
+------------------------
+
+A CSR instruction reads its CSR at the ROB head four cycles before its
+write takes effect (CSR chapter). Two cases in which hardware changed the
+CSR inside that window were found on the core after the window's first
+mend for ``mbuserr``. Both are fixed in the ROB's CSR file and counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-29
+     - With a record held in ``mbuserr``, a second bus error arrives
+       between a swap's read and its write. The write cleared VALID and
+       kept OVERFLOW alone, so the second error was neither read nor
+       pending as the bus-error interrupt.
+     - medium
+     - The errors since the last read of ``mbuserr`` are kept apart from
+       the record. A write leaves the first of them as the record, with
+       VALID, and sets OVERFLOW for a second one, in its own cycle too.
+     - ``mbuserr_window_second.S``, ``mbuserr_double_race.S``;
+       ``tb_rob`` (window cases with VALID clear and set at the read)
+   * - DR-30
+     - A CSRRS or CSRRC of ``mcycle`` or a programmable counter wrote
+       back the value it had read, so the counts of the cycles between
+       its read and its write were lost (five clocks a write).
+     - low
+     - The counters keep the counts of the counter read last from the
+       read's cycle on, and add them with the next cycle's own after a
+       write that sets or clears bits. CSRRW still writes its value as it
+       is.
+     - ``counter_keep.S``; ``tb_rob`` (counter write forms)

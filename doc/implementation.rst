@@ -184,11 +184,12 @@ In that set dgf_rename missed hold at BC by 124.4 ps on port paths, where
 output hold carried the slow corner's port latency.
 
 The second table gives the units laid out again with the port delays on the
-tree. dgf_fetch, dgf_rob and dgf_intex were laid out last, one after the
-other with four threads each, on the RTL that ships, with a load of 4 or less
-on the eight cores. In that RTL a write of ``mbuserr`` by a CSR instruction
-keeps a bus error that arrives between the instruction's read and its write,
-and the ALU-BR pipe takes the CSR write intent from the rs1 field. Before
+tree. dgf_fetch was laid out with four threads, with a load of 4 or less on
+the eight cores, on the RTL in which a write of ``mbuserr`` by a CSR
+instruction keeps a bus error that arrives between the instruction's read
+and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
+field; dgf_fetch is unchanged since. dgf_rob and dgf_intex were laid out
+last, on the RTL that ships, as the notes below them say. Before
 them, dgf_decode and dgf_fpu were laid out one after the other with four
 threads each, while the machine's load on its eight cores was between 4 and
 50. dgf_decode's RTL has the fetch buffer's instruction start marks, set as
@@ -212,7 +213,7 @@ dgf_fpu                      29,568    33,835       0     44.4     0     208.8  
 dgf_fetch                    29,522    37,959      20     32.7     0     219.2      8.0     908.9     23.6       145    pass
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
-dgf_rob                      33,352    47,752      12     47.3     0     456.4      7.2    1219.1     24.2        96    pass
+dgf_rob                      31,600    46,828      12     47.9     0     394.0      9.0    1193.4     28.5       167    pass
 dgf_dcache                   21,567    33,777      19     43.4     0     514.9      9.3    1295.1     45.1       265    pass
 dgf_mmu                      24,985    33,426      12     44.2     0     324.9      8.9    1143.8     49.0       710    pass
 dgf_icache                   12,980    17,990       6     41.6     0     876.0      6.1    1305.5     50.5       562    pass
@@ -281,10 +282,13 @@ worst slack at -50.5 ps, in the divider's iteration (``u_div.sum_q``). This
 RTL applies the divider's signs in its correction cycle, and was laid out
 with four threads on a machine shared with other layout and synthesis runs.
 
-dgf_rob gains 14,400 cells in layout, of which 7,856 are hold buffers. Its
-worst setup path at WC (456.4 ps) runs from the
-``fence.side_effect_pending`` input to the flush register
-``u_commit.flush_stage_pc``. Its synthesis met the clock by 11.4 ps.
+dgf_rob was laid out again on the RTL that ships, in which a CSR write keeps
+the bus errors of its window and a counter set or cleared keeps the counts
+since its read, and the ROB reads its head slots by bank and keeps its
+settled head slots as one flag each, with four threads on a machine shared
+with other layout, synthesis and simulation runs. It gains 15,228 cells in
+layout; its hold buffers and worst path were not read from that run. Its
+synthesis met the clock by 12.9 ps.
 
 dgf_fpu gains 4,267 cells in layout, of which 2,228 are hold buffers. Its
 worst setup path at WC (208.8 ps) runs inside the FP divider, from

@@ -871,7 +871,11 @@ with four threads (12 s and 25 s), and so were the routed netlists of their
 layouts on that RTL (9 s and 22 s), the times in the table for dgf_rob.
 After the integer divider took its signs in the correction cycle, the
 synthesized netlist of dgf_intex and the routed netlist of its new layout
-were proved with eight threads (43 s and 52 s, the times in the table). Both checks
+were proved with eight threads (43 s and 52 s, the times in the table).
+On the RTL that ships, in which the errors of a CSR write's window and the
+counts since a counter's read are kept, and the ROB reads its head slots by
+bank, the synthesized netlist of dgf_rob and the routed netlist of its
+layout were proved again (33 s and 21 s, the times in the table). Both checks
 were also run once on a netlist with a planted fault, and both failed: the
 proof of dgf_dispatch's routed netlist with two output buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -938,7 +942,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_rob
      - synthesized
-     - 12
+     - 33
      - equivalent
    * - dgf_fetch
      - routed
@@ -982,7 +986,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_rob
      - routed
-     - 9
+     - 21
      - equivalent
    * - dgf_issue_queue_alu0
      - routed

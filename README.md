@@ -75,7 +75,7 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make equiv` | each unit's synthesized netlist, or with `EQ_ROUTED=1` each routed netlist, proved equal to its RTL (not in CI) |
 | `make gls` | the whole core's synthesized netlist run from unknown values beside the RTL core on one program (not in CI) |
 
-One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `dv/tb/README.rst` lists the testbench options.
+One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-sim` does not build, known issues); `dv/tb/README.rst` lists the testbench options.
 
 ## Measured results
 
@@ -93,12 +93,12 @@ One program runs on the core with `make tb-sim TB_ELF=build/tests/<name>.elf`; `
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.1% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 499,706 (156 macros), 294 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -261.6 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 497,506 (156 macros), 2,494 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -498.4 ps with ideal wires, against -261.6 ps on the RTL before this release's CSR-window mends and timing changes (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 456.4 and 296.8 ps, worst hold slack at BC 8.0, 7.2 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_sq pass on the RTL that ships (worst setup slack at WC 159.2 and 127.9 ps, worst hold slack at BC 9.5 and 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 394.0 and 296.8 ps, worst hold slack at BC 8.0, 9.0 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_lq pass on the RTL that ships (worst setup slack at WC 159.2 and 203.9 ps, worst hold slack at BC 9.5 and 9.5 ps), SQ_STATUS, and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_sq on the RTL that ships, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
@@ -135,26 +135,26 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 | dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
 | dgf_intex | 36,801 | 0 | 40,000 | -50.5 |
 | dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
-| dgf_lsu | 97,205 | 6 | 45,000 | -42.9 |
+| dgf_lsu | 96,320 | 6 | 45,000 | 3.2 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
-| dgf_rob | 33,352 | 12 | 40,000 | 11.4 |
+| dgf_rob | 31,600 | 12 | 40,000 | 12.9 |
 
 The ten worst failing path groups of the whole core in its last run, on the RTL that ships, by the register at the end point (`make synth`, whole core, ideal wires):
 
 | End-point register | Worst slack (ps) | End points |
 |---|---:|---:|
-| `u_issue.g_queue.u_queue.src_q` | -261.6 | 478 |
-| `u_fpu.u_fma.s4_sum_q` | -215.9 | 165 |
-| `u_fpu.u_fp1.u_div.sum_q` | -208.8 | 60 |
-| `u_issue.g_queue.u_queue.free` | -208.1 | 3 |
-| `u_issue.g_queue.u_queue.swap_q` | -204.2 | 1 |
-| `u_rob.u_commit.free` | -191.9 | 5 |
-| `u_rob.u_commit.head_valid` | -164.3 | 1 |
-| `u_decode.out_ops` | -164.0 | 616 |
-| `u_fpu.u_fp1.u_div.carry_q` | -154.1 | 54 |
-| `u_fpu.u_fma.out_data` | -152.1 | 44 |
+| `u_decode.u_align.buffer_flags` | -498.4 | 107 |
+| `u_fpu.u_fp1.u_div.sum_q` | -460.8 | 60 |
+| `u_decode.u_align.buffer_present` | -451.7 | 3 |
+| `u_fpu.u_fp1.u_div.carry_q` | -401.1 | 58 |
+| `u_decode.d2_packet_pc` | -340.8 | 63 |
+| `u_decode.d2_packet_target` | -340.8 | 94 |
+| `u_lsu.u_lq.bus_error` | -308.3 | 48 |
+| `u_lsu.u_lq.state` | -300.2 | 107 |
+| `u_decode.u_align.head` | -238.5 | 2 |
+| `u_issue.g_queue.u_queue.free` | -228.7 | 3 |
 
 ## Known issues
 
@@ -173,8 +173,9 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.34), because the micro-BTB holds no straddling branch (`make measure`).
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 499,706 cells in the last run of `make synth`, 294 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by several thousand cells. With and without the three function-preserving LSU timing changes, in each combination, the core gave 497,135 to 502,623 cells, the latter with all three of them. The area target is therefore met in this run only by less than that spread. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (97,205 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 261.6 ps in the last run, led by the issue queues' source state (-261.6 ps), the FMA's fourth stage (-215.9), the FP divider's iteration (-208.8) and the issue queues' free entries and age swap (-208.1 and -204.2), table above. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead: the same RTL always gives the same figure, but the RTL before this release's interrupt-gate, SEIP, side-effect, filter and LR-fault changes gave -305.8 ps, all five changes together -672.5 ps, each of them left out in turn -320.5 to -399.6 ps, and the mends of mbuserr and of the CSR write intent alone -299.2 ps. Of the LSU timing changes, registering the load pipe's I/O refusal a stage early and keeping the store queue's ordering frontier decoded were kept (-261.6 ps); the LR's own side-effect flag as well gave -579.5 ps and 502,623 cells, and was left out. One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Alone, dgf_intex misses by 50.5 ps (the divider's iteration), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result), dgf_issue by 28.8 ps (the queues' source state) and dgf_lsu by 42.9 ps, against its earlier figure of 0.7 ps, on the same output path from the load queue's head to the replay wakeup (`wakeup.replay_pdst_valid`); dgf_rob meets the clock (+11.4 ps). With the LR's own side-effect flag dgf_lsu met the clock (+1.5 ps), and with the I/O refusal change alone (+2.9 ps), but the whole core then missed by 579.5 and 531.9 ps. Each unit that `make pnr` passes meets the clock at both corners after layout. This is the third round of timing fixes on the whole core, and the core's figure and dgf_lsu's are listed here as missed.
+- The core is 497,506 cells in the last run of `make synth`, 2,494 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by several thousand cells: runs on this release's CSR-window mends with and without the ROB, divider and load-queue timing changes gave 497,506 to 510,109 cells (table in the next item). Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,320 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 498.4 ps in the last run, on the RTL that ships, against 305.8 ps two releases ago and 261.6 ps on the RTL before this release. This is a miss made worse, listed after the fourth round of timing work on the whole core. It is led by decode's align buffer from rename's output valid (-498.4 ps), the FP divider's iteration (-460.8) and decode's D2 packet (-340.8), table above, in units that this release did not change. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock (with 65 to 87 ps to spare in each run below) and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead; the same RTL always gives the same figure. The runs of this release, each a whole-core `make synth`: the mbuserr and counter mends alone, with the counters' catch-up made in the write's cycle, 498,671 cells and -310.8 ps; the same with the catch-up in the next cycle, as shipped, 499,197 and -388.8; with the divider's sign step (and its guessed second digits kept as nets) and the ROB's commit and counter timing changes, 502,115 and -320.2; with the load-queue changes as well, 500,486 and -525.1; the mends, the divider and the load queue without the ROB's timing changes, 510,109 and -289.8 (dgf_rob alone then misses by 65.3 ps); the RTL that ships, 497,506 and -498.4; the same with the divider run on a negated dividend, 498,576 and -377.1; and, on the RTL before this release, the divider's sign step alone, 499,353 and -296.9. No run met both -305.8 ps and 500,000 cells with every unit alone at its stated figure. Alone, dgf_intex misses by 50.5 ps (the divider's iteration, against 109.5 before its sign step), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result) and dgf_issue by 28.8 ps (the queues' source state); dgf_lsu meets the clock (+3.2 ps, against -42.9 before its replay pick and forwarding changes) and so does dgf_rob (+12.9 ps). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Each unit that `make pnr` passes meets the clock at both corners after layout.
+- `make measure` was not run again on the RTL that ships: its figures in the table above (IPC, load-to-use, mispredict, straight-line, loop, straddle, indirect-target, TLB and streaming rows) and the slot table come from its last run, on the RTL before this release's CSR-window mends and its ROB, divider and load-queue timing changes. Those changes are meant to leave the cycle behaviour of these programs as it was, which no run has checked.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
@@ -198,5 +199,5 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The testbench's memory model answers an error on every beat of a burst, so no test has a fill with one failed beat among good ones. The L2 testbench's AXI slave may change a read beat while RVALID is high and RREADY low, which AXI does not allow.
 - A bus-error record of kind 3 in mbuserr cannot be seen by the testbench's memory model; the monitor accepts the core's record for a line whose fill it answered with an error.
 - mbuserr records a failed fill of kind 3 at least 12 cycles after its last read beat, with no fixed bound: the L2 reports the failed fill to the D-cache only in a cycle free of other fill answers, and those go first. Runs outside `make test` with 112 injected errors saw 12 to 15 cycles on the core, and a probe in the L2 testbench saw the failed fill wait up to 37 cycles for its lookup under the bandwidth traffic.
-- `make tb-verilate` (the testbench under Verilator without coverage) does not build: its file list leaves out the bound checkers, so Verilator refuses the commit monitor's interface port at the top. The coverage build, which `make coverage` uses, carries the checkers and builds.
+- `make tb-verilate` (the testbench under Verilator without coverage) and `make tb-sim` (one program in the simulator) do not build: their file lists leave out the bound checkers, so Verilator refuses the commit monitor's interface port at the top and the simulator stops on the undeclared retire probe. The coverage build, which `make coverage` uses, and `make test` carry the checkers and build.
 - No program drives an interrupt against a D-bit update, `sfence.vma` or `fence.i` at the ROB head, or a change of `seip` between a CSR read of `mip` and its write; the gate's behaviour there follows from the RTL read, not from a run.
