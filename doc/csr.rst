@@ -378,8 +378,9 @@ An instruction that writes a counter reads it four cycles before the write
 takes effect. A CSRRS or CSRRC (or its immediate form) of ``mcycle`` or of
 ``mhpmcounter3`` to ``mhpmcounter8`` adds to the value it writes the counts
 that the counter made from that read up to the cycle of the write, so a
-write that changes no bit leaves the count as if no write had taken place. A
-CSRRW or CSRRWI writes its value as it is.
+write that changes no bit leaves the count as if no write had taken place.
+Those counts reach the counter in the cycle after the write, with that
+cycle's own. A CSRRW or CSRRWI writes its value as it is.
 
 Below M-mode, a read of counter n raises an illegal-instruction exception
 unless bit n is set in ``mcounteren``, and in U-mode also in
