@@ -233,7 +233,7 @@ EQ_UNITS=<part>``. The proof column gives that run's time, and a part passes
 only when both the layout and the proof pass. dgf_lsu_load and dgf_lsu_sq
 were laid out again on the RTL that ships, in which the load pipe registers
 its refusal of I/O accesses a stage early and the store queue keeps its
-ordering frontier decoded, with four threads on a lightly loaded machine.
+ordering frontier decoded, with four threads on a lightly loaded machine. dgf_lsu_lq were laid out again on the RTL that ships, in which the load queue forms its replay pick and fields from one-hot vectors and keeps its head decoded, and forwarding takes the waiting store's ID from a one-hot column, with four threads on a machine loaded far beyond its eight cores, so their runtimes say little. dgf_lsu_sq was not laid out on it.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 Part                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Proof (s)  Result
@@ -250,7 +250,7 @@ dgf_issue_slots                  61       109       0     76.0     0    1226.1  
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          6    pass
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
 dgf_lsu_load                  4,954    10,526       0     68.1     0     159.2      9.5     823.3     53.6        50          2    pass
-dgf_lsu_lq                   23,768    28,729       2     45.5     0     179.2      9.0     829.8     50.8       149         17    pass
+dgf_lsu_lq                   24,543    29,233       2     45.1     0     203.9      9.5     847.7     60.0      1884        191    pass
 dgf_lsu_sq                   44,159    54,577       0     46.3     0     127.9      9.2     802.4     59.8       131         15    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 

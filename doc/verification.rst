@@ -875,7 +875,7 @@ were proved with eight threads (43 s and 52 s, the times in the table).
 On the RTL that ships, in which the errors of a CSR write's window and the
 counts since a counter's read are kept, and the ROB reads its head slots by
 bank, the synthesized netlist of dgf_rob and the routed netlist of its
-layout were proved again (33 s and 21 s, the times in the table). Both checks
+layout were proved again (33 s and 21 s, the times in the table). The synthesized netlist of dgf_lsu with the load queue's replay pick and forwarding's store ID taken from one-hot vectors was proved with eight threads on a machine loaded far beyond its cores (1,370 s), and so was the routed netlist of dgf_lsu_lq's layout on that RTL (191 s), the times in the table. Both checks
 were also run once on a netlist with a planted fault, and both failed: the
 proof of dgf_dispatch's routed netlist with two output buffers swapped ended not equivalent, and ``make gls`` with two bits of
 ``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
@@ -922,7 +922,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_lsu
      - synthesized
-     - 34
+     - 1370
      - equivalent
    * - dgf_dcache
      - synthesized
@@ -1038,7 +1038,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_lsu_lq
      - routed
-     - 17
+     - 191
      - equivalent
    * - dgf_lsu_sq
      - routed

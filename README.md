@@ -81,7 +81,7 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 221 of 224 pass; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 226 declared. On the RTL that ships, every unit test, core_counter_keep and core_csr_zero_forms passed; core_mbuserr_window_second, core_mbuserr_double_race and the other mbuserr, counter and CSR zero-idiom programs passed on the RTL with the CSR-window mends before the ROB, divider and load-queue timing changes, and each of those changes passed the samples of core programs run with it; a whole `make test` on that RTL did not finish, on a machine loaded far beyond its cores, where core programs met the 600 s wall-clock limit. The last whole run, on the RTL before this release, passed 221 of 224; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.11 (sort 0.65, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.22, matmul 2.68, sieve 1.88), from the warm pass of each kernel in `make measure` | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 12.8 over 1,067 mispredicts, and 12.1 over the 164 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
@@ -98,8 +98,8 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 394.0 and 296.8 ps, worst hold slack at BC 8.0, 9.0 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_lq pass on the RTL that ships (worst setup slack at WC 159.2 and 203.9 ps, worst hold slack at BC 9.5 and 9.5 ps), SQ_STATUS, and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_sq on the RTL that ships, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports, dgf_lsu_dtlb and dgf_lsu_lq on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 394.0 and 296.8 ps, worst hold slack at BC 8.0, 9.0 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_lq pass on the RTL that ships (worst setup slack at WC 159.2 and 203.9 ps, worst hold slack at BC 9.5 and 9.5 ps), dgf_lsu_sq was not laid out again on the RTL that ships, whose forwarding it holds (its last layout, on the RTL before, passed with WC 127.9 ps and BC 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_lq on the RTL that ships, of dgf_lsu_sq on the RTL before its forwarding change, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
