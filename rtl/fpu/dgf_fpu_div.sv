@@ -42,6 +42,9 @@ module dgf_fpu_div
   localparam int CyclesS = 7;
   localparam int SlotDelay = 4;
   localparam int HalfW = ResW / 2;
+  localparam int TermCopies = 4;
+  localparam int SecondCopies = 4;
+  localparam int FirstCopies = SecondCopies + TermCopies;
 
   typedef enum logic [2:0] {
     DIV_IDLE,
@@ -58,6 +61,8 @@ module dgf_fpu_div
   typedef logic [RootW-1:0] root_t;
   typedef logic signed [2:0] digit_t;
   typedef logic signed [EstimateW-1:0] estimate_t;
+  // one-hot digit, bit c standing for the digit c - 2
+  typedef logic [Candidates-1:0] pick_t;
 
   typedef struct packed {
     res_t sum_word;
@@ -76,6 +81,9 @@ module dgf_fpu_div
   logic [3:0] count_q;
 
   logic sqrt_q;
+  // copies of sqrt_q for the digit tables' indices and for the step terms
+  (* keep *) logic index_sqrt_q;
+  (* keep *) logic term_sqrt_q;
   fp_fmt_e fmt_q;
   logic [2:0] rm_q;
   fp_value_t a_q;
@@ -94,7 +102,7 @@ module dgf_fpu_div
   root_t root_minus_q;
   root_t mask_q;
   logic first_q;
-  digit_t first_root_digit_q;
+  pick_t first_root_pick_q;
   logic low_carry_q;
   logic zero_q;
   logic corrected_zero_q;
@@ -195,6 +203,19 @@ module dgf_fpu_div
     return (digit > 0) ? ~multiple : multiple;
   endfunction
 
+  function automatic pick_t digit_pick(digit_t digit);
+    pick_t pick;
+    for (int c = 0; c < Candidates; c++) pick[c] = digit == digit_t'(c - 2);
+    return pick;
+  endfunction
+
+  function automatic pick_t candidate_for(pick_t first, pick_t [Candidates-1:0] candidate);
+    pick_t pick;
+    pick = '0;
+    for (int c = 0; c < Candidates; c++) pick |= {Candidates{first[c]}} & candidate[c];
+    return pick;
+  endfunction
+
   // prep: normalize the operands, catch the special cases
   fp_round_t prep_special;
   logic prep_is_special;
@@ -248,14 +269,13 @@ module dgf_fpu_div
   root_pair_t pair;
   logic [IndexW-1:0] divisor_index;
   estimate_t first_estimate;
-  digit_t table_digit;
-  digit_t first_digit;
-  digit_t second_digit;
   digit_t [Candidates-1:0] second_candidate;
   logic [Candidates-1:0][IndexW-1:0] guess_index;
-  root_pair_t chosen_pair;
+  res_t [Candidates-1:0] guess_term;
+  root_pair_t [Candidates-1:0] guess_pair;
   csa_t first;
   csa_t second;
+  root_pair_t chosen_pair;
   root_pair_t second_pair;
 
   assign pair = '{root: root_q, root_minus: root_minus_q};
@@ -264,32 +284,32 @@ module dgf_fpu_div
       sum_q[EstimateTop-:EstimateW], carry_q[EstimateTop-:EstimateW]
   );
 
+  // the digits travel one-hot, in copies that each steer a share of the bits, because a
+  // single net to every term and root bit costs more than the digit choice itself
+  digit_t table_digit;
+  (* keep *) pick_t table_pick;
+  (* keep *) pick_t [Candidates-1:0] candidate_pick;
+  (* dont_touch *) pick_t [FirstCopies-1:0] first_pick;
+  (* dont_touch *) pick_t [SecondCopies-1:0] second_pick;
+
   dgf_srt_digit u_first (
       .estimate(first_estimate),
-      .index   (sqrt_q ? root_index(root_q) : divisor_index),
+      .index   (index_sqrt_q ? root_index(root_q) : divisor_index),
       .digit   (table_digit)
   );
-
-  // the first root digit comes from the operand, because the table needs a root within a
-  // quarter of the result
-  assign first_digit = first_q ? first_root_digit_q : table_digit;
+  assign table_pick = digit_pick(table_digit);
 
   for (genvar c = 0; c < Candidates; c++) begin : g_candidate
     localparam digit_t Guess = digit_t'(c - 2);
     // a guess needs only the leading bits of its residual
     /* verilator lint_off UNUSEDSIGNAL */
-    res_t guess_term;
     csa_t guess;
     /* verilator lint_on UNUSEDSIGNAL */
     estimate_t guess_estimate;
-    assign guess_term = step_term(Guess, sqrt_q, divisor_q, pair, mask_q);
-    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
-    // only the leading bits of each guessed root are kept
-    /* verilator lint_off UNUSEDSIGNAL */
-    root_pair_t guess_pair;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign guess_pair = convert(Guess, pair, mask_q);
-    assign guess_index[c] = sqrt_q ? root_index(guess_pair.root) : divisor_index;
+    assign guess_term[c] = step_term(Guess, term_sqrt_q, divisor_q, pair, mask_q);
+    assign guess = csa(sum_q << 2, carry_q << 2, guess_term[c], Guess > 0);
+    assign guess_pair[c] = convert(Guess, pair, mask_q);
+    assign guess_index[c] = index_sqrt_q ? root_index(guess_pair[c].root) : divisor_index;
     assign guess_estimate = residual_estimate(
         guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
     );
@@ -298,24 +318,62 @@ module dgf_fpu_div
         .index(guess_index[c]),
         .digit(second_candidate[c])
     );
+    assign candidate_pick[c] = digit_pick(second_candidate[c]);
+  end
+
+  // the first root digit comes from the operand, because the table needs a root within a
+  // quarter of the result
+  for (genvar k = 0; k < FirstCopies; k++) begin : g_first_pick
+    assign first_pick[k] = first_q ? first_root_pick_q : table_pick;
+  end
+
+  for (genvar k = 0; k < SecondCopies; k++) begin : g_second_pick
+    assign second_pick[k] = candidate_for(first_pick[k], candidate_pick);
   end
 
   always_comb begin
     res_t first_term;
     res_t second_term;
-    case (first_digit)
-      -3'sd2:  second_digit = second_candidate[0];
-      -3'sd1:  second_digit = second_candidate[1];
-      3'sd1:   second_digit = second_candidate[3];
-      3'sd2:   second_digit = second_candidate[4];
-      default: second_digit = second_candidate[2];
-    endcase
-    chosen_pair = convert(first_digit, pair, mask_q);
-    first_term = step_term(first_digit, sqrt_q, divisor_q, pair, mask_q);
-    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
-    second_term = step_term(second_digit, sqrt_q, divisor_q, chosen_pair, mask_q >> 2);
-    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
-    second_pair = convert(second_digit, chosen_pair, mask_q >> 2);
+    res_t [Candidates-1:0] second_multiple;
+    root_pair_t [Candidates-1:0] second_guess_pair;
+    pick_t pick;
+
+    first_term = '0;
+    chosen_pair = '0;
+    for (int i = 0; i < ResW; i++) begin
+      pick = first_pick[SecondCopies + i * TermCopies / ResW];
+      for (int c = 0; c < Candidates; c++) first_term[i] |= pick[c] & guess_term[c][i];
+    end
+    for (int i = 0; i < RootW; i++) begin
+      pick = first_pick[SecondCopies + i * TermCopies / RootW];
+      for (int c = 0; c < Candidates; c++) begin
+        chosen_pair.root[i] |= pick[c] & guess_pair[c].root[i];
+        chosen_pair.root_minus[i] |= pick[c] & guess_pair[c].root_minus[i];
+      end
+    end
+    first = csa(sum_q << 2, carry_q << 2, first_term,
+                first_pick[SecondCopies][3] | first_pick[SecondCopies][4]);
+
+    for (int c = 0; c < Candidates; c++) begin
+      second_multiple[c] = step_term(digit_t'(c - 2), term_sqrt_q, divisor_q, chosen_pair,
+                                     mask_q >> 2);
+      second_guess_pair[c] = convert(digit_t'(c - 2), chosen_pair, mask_q >> 2);
+    end
+    second_term = '0;
+    second_pair = '0;
+    for (int i = 0; i < ResW; i++) begin
+      pick = second_pick[i * SecondCopies / ResW];
+      for (int c = 0; c < Candidates; c++) second_term[i] |= pick[c] & second_multiple[c][i];
+    end
+    for (int i = 0; i < RootW; i++) begin
+      pick = second_pick[i * SecondCopies / RootW];
+      for (int c = 0; c < Candidates; c++) begin
+        second_pair.root[i] |= pick[c] & second_guess_pair[c].root[i];
+        second_pair.root_minus[i] |= pick[c] & second_guess_pair[c].root_minus[i];
+      end
+    end
+    second = csa(first.sum_word << 2, first.carry_word << 2, second_term,
+                 second_pick[0][3] | second_pick[0][4]);
   end
 
   // init: a dividend below the divisor is halved rather than quartered, so every quotient
@@ -418,6 +476,8 @@ module dgf_fpu_div
     if (state_q == DIV_IDLE) begin
       tag_q  <= start_tag;
       sqrt_q <= start_sqrt;
+      index_sqrt_q <= start_sqrt;
+      term_sqrt_q <= start_sqrt;
       fmt_q  <= start_fmt;
       rm_q   <= start_rm;
       a_q    <= start_a;
@@ -441,7 +501,7 @@ module dgf_fpu_div
         carry_q <= '0;
         root_minus_q <= '0;
         first_q <= sqrt_q;
-        first_root_digit_q <= init_root_digit;
+        first_root_pick_q <= digit_pick(init_root_digit);
         if (sqrt_q) begin
           // half of x - 1, with x = a/4 in [1/4, 1) by the parity of the exponent
           sum_q <= (res_t'(a_q.mant) << (odd_q ? 4 : 3)) - (res_t'(1) << 57);
