@@ -107,6 +107,8 @@ module dgf_fpu_div
   logic zero_q;
   logic corrected_zero_q;
   logic sticky_q;
+  // the root's leading bit again for norm, away from the iteration's loads on root_q
+  (* keep *) logic norm_top_q;
   fp_round_t result_q;
 
   fpu_kill_t kill;
@@ -415,7 +417,7 @@ module dgf_fpu_div
     fp_exp_t exp;
     fp_exp_t below;
     logic [127:0] wide;
-    if (root_q[Frac-1]) begin
+    if (norm_top_q) begin
       mant = {root_q[Frac-1:0], 8'd0};
       exp  = exp_q;
     end else begin
@@ -531,6 +533,7 @@ module dgf_fpu_div
             ((corrected.sum_word | corrected.carry_word) << 1);
       end
       DIV_FIX: begin
+        norm_top_q <= high_sum[HalfW-1] ? root_minus_q[Frac-1] : root_q[Frac-1];
         if (high_sum[HalfW-1]) begin
           root_q   <= root_minus_q;
           sticky_q <= !corrected_zero_q;
