@@ -576,6 +576,8 @@ module dgf_lsu
       .dc_nack(dcache.load_nack),
       .dc_mshr(dcache.load_mshr),
       .dc_data(dcache.load_data),
+      .refill_valid(dcache.refill_valid),
+      .refill_mshr(dcache.refill_mshr),
       .search_dw(search_dw),
       .search_lanes(search_lanes),
       .search_sq(search_sq),

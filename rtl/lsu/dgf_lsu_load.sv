@@ -57,6 +57,8 @@ module dgf_lsu_load
     input  logic                            dc_nack,
     input  logic  [          DC_MSHR_W-1:0] dc_mshr,
     input  xlen_t                           dc_data,
+    input  logic                            refill_valid,
+    input  logic  [          DC_MSHR_W-1:0] refill_mshr,
 
     // store queue
     output logic   [    DW_W-1:0]      search_dw,
@@ -512,6 +514,7 @@ module dgf_lsu_load
       stop.valid = 1'b1;
       stop.reason = WAIT_FILL;
       stop.wait_tag = (SQ_IDX_W + 1)'(dc_mshr);
+      stop.refilled = refill_valid && (refill_mshr == dc_mshr);
     end else if (need_cache && (dc_nack || !dc_hit)) begin
       stop.valid = 1'b1;
       stop.state = LQ_READY;

@@ -247,28 +247,29 @@ module dgf_lsu_lq
 
   // replay select, oldest first; the load pipe drops a pick that a kill takes. The lower half
   // of a split load waits until a split buffer is free for it.
-  logic    [LQ_DEPTH-1:0] ready_plain;
-  logic    [LQ_DEPTH-1:0] ready_last;
-  logic    [LQ_DEPTH-1:0] pick_plain;
+  logic    [LQ_DEPTH-1:0] ready_any;
+  logic    [LQ_DEPTH-1:0] ready_simple;
   logic    [LQ_DEPTH-1:0] pick_any;
+  logic    [LQ_DEPTH-1:0] pick_simple;
   logic                   last_allowed;
+  logic                   use_any;
   logic    [LQ_DEPTH-1:0] replay_pick;
   lq_idx_t                replay_index;
 
   // A lower half that needs the last free buffer may go only where split_allowed lets it. Both
-  // picks are formed beside the oldest-open search, not after it, and give the same entry because
-  // every ready load is open.
+  // picks are formed from the entry state alone, and the buffer counts, which come late from the
+  // pipe, choose between them at the end.
   always_comb begin
     for (int e = 0; e < LQ_DEPTH; e++) begin
-      ready_plain[e] = valid[e] && (state[e] == LQ_READY) &&
-          (!crossing[e] || phase[e] || bus_error[e] || split_room);
-      ready_last[e] = valid[e] && (state[e] == LQ_READY) && crossing[e] && split_free;
+      ready_any[e]    = valid[e] && (state[e] == LQ_READY);
+      ready_simple[e] = ready_any[e] && (!crossing[e] || phase[e] || bus_error[e]);
     end
-    pick_plain   = first_from(ready_plain, from_head);
-    pick_any     = first_from(ready_plain | ready_last, from_head);
-    last_allowed = |(oldest_open & (phase | ready_last));
-    replay_pick  = last_allowed ? pick_any : pick_plain;
-    replay_index = encode(replay_pick);
+    pick_any     = first_from(ready_any, from_head);
+    pick_simple  = first_from(ready_simple, from_head);
+    last_allowed = |(oldest_open & (phase | (ready_any & crossing)));
+    use_any      = split_room || (split_free && last_allowed);
+    replay_pick  = use_any ? pick_any : pick_simple;
+    replay_index = use_any ? encode(pick_any) : encode(pick_simple);
   end
 
   // each entry's replay fields are formed ahead of the pick and selected by its one-hot vector
@@ -287,18 +288,34 @@ module dgf_lsu_lq
     end
   end
 
+  // the bits that the pipe and the wakeup need first take the choice between the picks last
+  function automatic logic [1:0] picked(logic [LQ_DEPTH-1:0] field, logic [LQ_DEPTH-1:0] any,
+                                        logic [LQ_DEPTH-1:0] simple);
+    return {|(any & field), |(simple & field)};
+  endfunction
+
   always_comb begin
     logic [$bits(pass_e)-1:0] pass_bits;
+    logic [1:0] woken;
+    logic [1:0] pdst_valid_picked;
+    logic [1:0] pdst_fp_picked;
+    logic [1:0] held_picked;
+    logic [1:0] from_head_picked;
+    woken             = picked(entry_woken, pick_any, pick_simple);
+    pdst_valid_picked = picked(pdst_valid, pick_any, pick_simple);
+    pdst_fp_picked    = picked(pdst_fp, pick_any, pick_simple);
+    held_picked       = picked(phase, pick_any, pick_simple);
+    from_head_picked  = picked(from_head, pick_any, pick_simple);
     pass_bits         = '0;
-    // the bits that the pipe needs first take the choice between the picks last
-    replay.valid      = last_allowed ? |(ready_plain | ready_last) : |ready_plain;
-    replay.woken      = last_allowed ? |(pick_any & entry_woken) : |(pick_plain & entry_woken);
+    replay.valid      = use_any ? |ready_any : |ready_simple;
+    replay.woken      = use_any ? woken[1] : woken[0];
     replay.lq.idx     = replay_index;
-    replay.lq.wrap    = (|(replay_pick & from_head)) ? head_id.wrap : !head_id.wrap;
+    replay.lq.wrap    = (use_any ? from_head_picked[1] : from_head_picked[0]) ? head_id.wrap :
+        !head_id.wrap;
     replay.pdst       = '0;
-    replay.pdst_valid = |(replay_pick & pdst_valid);
-    replay.pdst_fp    = |(replay_pick & pdst_fp);
-    replay.held       = |(replay_pick & phase);
+    replay.pdst_valid = use_any ? pdst_valid_picked[1] : pdst_valid_picked[0];
+    replay.pdst_fp    = use_any ? pdst_fp_picked[1] : pdst_fp_picked[0];
+    replay.held       = use_any ? held_picked[1] : held_picked[0];
     for (int e = 0; e < LQ_DEPTH; e++) begin
       replay.pdst = replay.pdst | ({$bits(preg_t) {replay_pick[e]}} & pdst[e]);
       pass_bits   = pass_bits | ({$bits(pass_e) {replay_pick[e]}} & entry_pass[e]);
@@ -413,12 +430,10 @@ module dgf_lsu_lq
   logic       [         1:0] filled;
   logic       [LQ_DEPTH-1:0] written_filled;
 
-  // a fill that lands as the miss is reported wakes the load at once; compared once a port
+  // A fill that lands as the miss is reported wakes the load at once. The pipe compares the
+  // miss's own mshr, so the check does not wait for the wait tag's select.
   always_comb begin
-    for (int u = 0; u < 2; u++) begin
-      filled[u] = (update[u].state == LQ_SLEEP) && (update[u].reason == WAIT_FILL) &&
-          refill_valid && (refill_mshr == update[u].wait_tag[DC_MSHR_W-1:0]);
-    end
+    for (int u = 0; u < 2; u++) filled[u] = update[u].refilled;
   end
 
   always_comb begin

@@ -84,6 +84,8 @@ package dgf_lsu_pkg;
     logic                phase;
     logic                upper;
     logic                clear_mark;
+    // the fill that the load now waits for lands in this cycle
+    logic                refilled;
   } lq_update_t;
 
   // fields a load's first pass writes into its entry
