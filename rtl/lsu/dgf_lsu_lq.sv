@@ -288,7 +288,7 @@ module dgf_lsu_lq
     end
   end
 
-  // the bits that the pipe and the wakeup need first take the choice between the picks last
+  // the bits that the wakeup and the kill check need first take the choice between the picks last
   function automatic logic [1:0] picked(logic [LQ_DEPTH-1:0] field, logic [LQ_DEPTH-1:0] any,
                                         logic [LQ_DEPTH-1:0] simple);
     return {|(any & field), |(simple & field)};
@@ -297,14 +297,10 @@ module dgf_lsu_lq
   always_comb begin
     logic [$bits(pass_e)-1:0] pass_bits;
     logic [1:0] woken;
-    logic [1:0] pdst_valid_picked;
     logic [1:0] pdst_fp_picked;
-    logic [1:0] held_picked;
     logic [1:0] from_head_picked;
     woken             = picked(entry_woken, pick_any, pick_simple);
-    pdst_valid_picked = picked(pdst_valid, pick_any, pick_simple);
     pdst_fp_picked    = picked(pdst_fp, pick_any, pick_simple);
-    held_picked       = picked(phase, pick_any, pick_simple);
     from_head_picked  = picked(from_head, pick_any, pick_simple);
     pass_bits         = '0;
     replay.valid      = use_any ? |ready_any : |ready_simple;
@@ -313,9 +309,9 @@ module dgf_lsu_lq
     replay.lq.wrap    = (use_any ? from_head_picked[1] : from_head_picked[0]) ? head_id.wrap :
         !head_id.wrap;
     replay.pdst       = '0;
-    replay.pdst_valid = use_any ? pdst_valid_picked[1] : pdst_valid_picked[0];
+    replay.pdst_valid = |(replay_pick & pdst_valid);
     replay.pdst_fp    = use_any ? pdst_fp_picked[1] : pdst_fp_picked[0];
-    replay.held       = use_any ? held_picked[1] : held_picked[0];
+    replay.held       = |(replay_pick & phase);
     for (int e = 0; e < LQ_DEPTH; e++) begin
       replay.pdst = replay.pdst | ({$bits(preg_t) {replay_pick[e]}} & pdst[e]);
       pass_bits   = pass_bits | ({$bits(pass_e) {replay_pick[e]}} & entry_pass[e]);
