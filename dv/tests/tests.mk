@@ -97,7 +97,7 @@ TESTS_CORE_ONLY += irq_side_effect_sweep
 # Spike's timer compare resets to 0, so its mip holds MTIP, which the model's does not
 TESTS_CORE_ONLY += irq_after_csr_write
 # decode's hand-over, measured with the slot events
-TESTS_CORE_ONLY += handover_stall
+TESTS_CORE_ONLY += handover_stall handover_alu
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))

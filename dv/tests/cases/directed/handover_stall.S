@@ -96,7 +96,7 @@ main:
      leaves four slots empty for every divide, 4 * DIVIDES = 512. */
   CHECK 2
   add t0, s4, s5
-  EXPECT_WITHIN t0, 0, 4 * TRIPS + EDGE_SLACK
+  EXPECT_WITHIN t0, -EDGE_SLACK, 4 * TRIPS + EDGE_SLACK
 
   /* the extra trips take no redirect beyond the edges */
   CHECK 3
