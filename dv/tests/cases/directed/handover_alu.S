@@ -56,7 +56,9 @@ main:
   SELECT_EVENTS EVENT_SLOT_FILLED, EVENT_SLOT_REDIRECT, EVENT_SLOT_EMPTY, EVENT_SLOT_RECORD, \
     EVENT_ALU0_BLOCKED, EVENT_ALUBR_BLOCKED
 
-  /* warm the caches and the predictor */
+  /* warm the caches, the predictor and both records, so that the two
+     measured runs start and end alike */
+  MEASURE alu_loop, SHORT, long_run
   MEASURE alu_loop, SHORT, short_run
   MEASURE alu_loop, SHORT, short_run
   MEASURE alu_loop, LONG, long_run
@@ -127,5 +129,6 @@ alu_loop:
   .balign 64
 short_run:
   .zero RESULT_SIZE
+  .balign 64
 long_run:
   .zero RESULT_SIZE

@@ -66,7 +66,9 @@ main:
   SELECT_EVENTS EVENT_SLOT_FILLED, EVENT_SLOT_REDIRECT, EVENT_SLOT_EMPTY, EVENT_SLOT_RECORD, \
     EVENT_MULDIV_BLOCKED, EVENT_NO_REGISTERS
 
-  /* warm the caches and the predictor */
+  /* warm the caches, the predictor and both records, so that the two
+     measured runs start and end alike */
+  MEASURE stall_loop, SHORT, long_run
   MEASURE stall_loop, SHORT, short_run
   MEASURE stall_loop, SHORT, short_run
   MEASURE stall_loop, LONG, long_run
@@ -134,5 +136,6 @@ stall_loop:
   .balign 64
 short_run:
   .zero RESULT_SIZE
+  .balign 64
 long_run:
   .zero RESULT_SIZE
