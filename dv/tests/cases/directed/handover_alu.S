@@ -20,6 +20,7 @@
 #define LONG        40
 #define TRIPS       (LONG - SHORT)
 #define MACRO_OPS   (BODY * TRIPS)
+/* four groups, by which the edges of two windows can differ */
 #define EDGE_SLACK  16
 #define EDGE_CYCLES 4
 
@@ -84,8 +85,8 @@ main:
 
   /* Decode leaves no slot empty, with one group a trip allowed for the
      taken exit, and the edges. A decode that loses one hand-over cycle
-     after each split group leaves four slots empty in about every four
-     cycles, some 20 a trip and 400 in all. */
+     after each split group, one in about every four cycles, leaves some
+     80 slots empty a trip and 1,600 in all. */
   CHECK 2
   add t0, s4, s5
   EXPECT_WITHIN t0, -EDGE_SLACK, 4 * TRIPS + EDGE_SLACK

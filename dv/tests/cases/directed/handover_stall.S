@@ -26,6 +26,7 @@
 #define TRIPS       (LONG - SHORT)
 #define DIVIDES     (CHUNKS * TRIPS)
 #define MACRO_OPS   (BODY * TRIPS)
+/* four groups, by which the edges of two windows can differ */
 #define EDGE_SLACK  16
 
 #define EVENT_MULDIV_BLOCKED 37
