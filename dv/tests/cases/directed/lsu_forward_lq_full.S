@@ -7,8 +7,9 @@
  * its own two dwords, so the load takes all, some or none of its bytes
  * from the stores and the rest from the cache. The cases cover every store
  * and load size for full, partial and no overlap, two stores merged with
- * cache bytes, and a narrow store over a wide one, each once with the store
- * data ready and once with it behind a divide, so the load waits for it.
+ * cache bytes, and a narrow store over a wide one. Each runs with the store
+ * data ready, behind three divides, and behind the head load, so the load
+ * waits for the data while the queue is full.
  * Expected values are worked out by the assembler from the initial data.
  */
 #include "dgf_test.h"
@@ -133,9 +134,12 @@
   add \first, \first, t5
   sub \first, \first, t5
   .endif
-  .if late & 2
-  add \second, \second, t5
-  sub \second, \second, t5
+  .if (late & 2) && ((kind == KIND_TWO) || (kind == KIND_OVER))
+  add \second, \second, s7
+  sub \second, \second, s7
+  .elseif late & 2
+  add \first, \first, s7
+  sub \first, \first, s7
   .endif
 
   .if kind == KIND_TWO
@@ -161,6 +165,8 @@
   li s2, BLOCKER + (((\round) * 37) % 64) * 64 + (\round) * 0x3000
   ld s7, 0(s2)
   divu t5, s4, s5
+  divu t5, t5, s5
+  divu t5, s4, t5
   .set warm_at, 0
   .rept \fill
   ld a7, warm_at(s1)
@@ -208,12 +214,10 @@
   .set case_count, case_count + 1
 .endm
 
-.macro ADD_LATE code, seconds
+.macro ADD_LATE code
   ADD_CASE (\code)
   ADD_CASE ((\code) | (1 << 12))
-  .if \seconds
   ADD_CASE ((\code) | (2 << 12))
-  .endif
 .endm
 
   .text
@@ -242,29 +246,29 @@ main:
 
   /* full overlap */
   .irp pair, 0x11, 0x12, 0x22, 0x14, 0x24, 0x44, 0x18, 0x28, 0x48, 0x88
-  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_FULL, 0), 0
+  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_FULL, 0)
   .endr
 
   /* partial overlap, the rest from the cache */
   .irp pair, 0x21, 0x41, 0x81, 0x42, 0x82, 0x84
-  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_PARTIAL, 0), 0
+  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_PARTIAL, 0)
   .endr
 
   /* no overlap, in the same dword or the next one */
   .irp store, 1, 2, 4, 8
   .irp load, 1, 2, 4, 8
-  ADD_LATE CODE(\store, \load, KIND_NONE, 0), 0
+  ADD_LATE CODE(\store, \load, KIND_NONE, 0)
   .endr
   .endr
 
   /* two stores and the cache */
   .irp pair, 0x21, 0x41, 0x81, 0x42, 0x82, 0x84
-  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_TWO, 0), 1
+  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_TWO, 0)
   .endr
 
   /* a narrow store over a dword store */
   .irp pair, 0x11, 0x81, 0x22, 0x82, 0x44, 0x84, 0x41
-  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_OVER, 0), 1
+  ADD_LATE CODE((\pair & 15), (\pair >> 4), KIND_OVER, 0)
   .endr
 
   /* fill the last round with full dword cases */
@@ -284,7 +288,7 @@ main:
   .balign 64
 area:
   .set n, 0
-  .rept 2 * 4 * 32
+  .rept 2 * 4 * 40
   .dword INIT(n)
   .set n, n + 1
   .endr
