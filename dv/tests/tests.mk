@@ -76,7 +76,7 @@ TESTS_CORE_ONLY += $(addprefix randmis_,$(MISALIGNED_SEEDS))
 # split accesses across canonical boundaries and pages with D clear
 TESTS_CORE_ONLY += lsu_split_canon_s_sv39 lsu_split_canon_s_sv48 \
   lsu_split_canon_u_sv39 lsu_split_canon_u_sv48 lsu_split_dirty
-TESTS_CORE_ONLY += lsu_split_buffers lsu_split_pages
+TESTS_CORE_ONLY += lsu_split_buffers lsu_split_pages lsu_split_buffer_flow
 # micro-BTB events, loop rates and walk counts
 TESTS_CORE_ONLY += ubtb_loop_rate ubtb_loop_counts ubtb_alternating ubtb_disagree ubtb_false_taken ubtb_smc \
   ubtb_wrong_path_fault
