@@ -258,17 +258,335 @@ def cases(rng, count):
                         yield name, fmt, 0, (i + j) % 5, box(x), box(y), box(pool[(i * j) % len(pool)])
 
 
+# divide and square root
+#
+# The quotient or root of two normal operands is never exactly halfway
+# between two neighbours, so the halfway cases are built in the subnormal
+# range and the normal-range ones lie within one unit of the dividend or
+# radicand of a midpoint.
+
+
+def precision(fmt):
+    return FMT[fmt]["fbits"] + 1
+
+
+def exponent_limits(fmt):
+    bias = (1 << (FMT[fmt]["ebits"] - 1)) - 1
+    return 1 - bias, bias
+
+
+def from_integer(fmt, sign, value, scale):
+    """Bits of (-1)^sign * value * 2^scale, or None where that is not representable."""
+    f = FMT[fmt]
+    fb = f["fbits"]
+    emin, emax = exponent_limits(fmt)
+    if value <= 0:
+        return pack(fmt, sign, 0, 0) if value == 0 else None
+    shift = precision(fmt) - value.bit_length()
+    if shift < 0:
+        if value & ((1 << -shift) - 1):
+            return None
+        significand = value >> -shift
+    else:
+        significand = value << shift
+    exponent = scale - shift + fb
+    if exponent > emax:
+        return None
+    if exponent >= emin:
+        return pack(fmt, sign, exponent + (1 - emin), significand - (1 << fb))
+    loss = emin - exponent
+    if loss > fb + 1 or significand & ((1 << loss) - 1):
+        return None
+    return pack(fmt, sign, 0, significand >> loss)
+
+
+def neighbours(fmt, sign, numerator, scale):
+    """The operands nearest below and above numerator * 2^scale, one unit either side too."""
+    p = precision(fmt)
+    drop = max(numerator.bit_length() - p, 0)
+    low = numerator >> drop
+    out = []
+    for step in (-1, 0, 1, 2):
+        candidate = low + step
+        bits = from_integer(fmt, sign, candidate, scale + drop)
+        if bits is not None and candidate.bit_length() <= p and bits not in out:
+            out.append(bits)
+    return out
+
+
+def random_significand(fmt, rng, lead=None, rest="random"):
+    p = precision(fmt)
+    low = p - 6
+    if rest == "zeros":
+        tail = 0
+    elif rest == "ones":
+        tail = (1 << low) - 1
+    else:
+        tail = rng.getrandbits(low)
+    if lead is None:
+        lead = rng.getrandbits(5)
+    return (1 << (p - 1)) | (lead << low) | tail
+
+
+def divide_cases(fmt, rng, reps):
+    """(class, a, b) for the divider, the operands unboxed."""
+    p = precision(fmt)
+    fb = FMT[fmt]["fbits"]
+    emin, emax = exponent_limits(fmt)
+    sign = lambda: rng.getrandbits(1)
+    near_one = lambda: rng.randrange(-40, 40)
+
+    # exact quotients, and one unit of the dividend off them
+    for _ in range(reps):
+        width_q = rng.randrange(1, p)
+        width_b = rng.randrange(1, p - width_q + 1)
+        quotient = rng.getrandbits(width_q) | (1 << (width_q - 1)) | 1
+        divisor = rng.getrandbits(width_b) | (1 << (width_b - 1)) | 1
+        sb, scale = near_one(), near_one()
+        b = from_integer(fmt, sign(), divisor, sb)
+        a = from_integer(fmt, sign(), quotient * divisor, sb + scale)
+        yield "exact", a, b
+        for off in neighbours(fmt, a >> (FMT[fmt]["width"] - 1), quotient * divisor * 2 + 1,
+                              sb + scale - 1)[::3]:
+            yield "exact_neighbour", off, b
+
+    # within a unit of a midpoint
+    for _ in range(reps):
+        midpoint = (rng.getrandbits(p) | (1 << p)) | 1
+        divisor = random_significand(fmt, rng)
+        sb, scale = near_one(), near_one()
+        b = from_integer(fmt, sign(), divisor, sb - fb)
+        for a in neighbours(fmt, sign(), midpoint * divisor, sb - fb + scale - p):
+            yield "midpoint", a, b
+
+    # exact subnormal quotients, exact ties between subnormals and a unit either side
+    for _ in range(reps):
+        width_b = rng.randrange(1, p // 2)
+        divisor = rng.getrandbits(width_b) | (1 << (width_b - 1)) | 1
+        width_q = rng.randrange(1, min(p - width_b, fb) + 1)
+        quotient = rng.getrandbits(width_q) | 1
+        sb = rng.randrange(0, 60)
+        b = from_integer(fmt, sign(), divisor, sb)
+        exact = quotient * divisor
+        a = from_integer(fmt, sign(), exact, sb + emin - fb)
+        if a is not None:
+            yield "subnormal_exact", a, b
+        a = from_integer(fmt, sign(), exact, sb + emin - fb - 1)
+        if a is None:
+            continue
+        yield "subnormal_tie", a, b
+        for off in neighbours(fmt, a >> (FMT[fmt]["width"] - 1), exact * 2 + 1,
+                              sb + emin - fb - 2)[::3]:
+            yield "subnormal_neighbour", off, b
+
+    # subnormal operands, every normalization shift
+    for shift in range(fb):
+        for _ in range(max(reps // 40, 1)):
+            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift) if shift < fb - 1 else 1
+            tiny = pack(fmt, sign(), 0, frac)
+            other = pack(fmt, sign(), rng.randrange(1, 2 * emax), rng.getrandbits(fb))
+            small = pack(fmt, sign(), 0, rng.getrandbits(fb) | 1)
+            yield "subnormal_dividend", tiny, other
+            yield "subnormal_divisor", other, tiny
+            yield "subnormal_both", tiny, small
+
+    # quotients near the smallest normal and in the subnormal range
+    targets = [((1 << p) - 1, emin - fb - 1), ((1 << (p + 1)) - 1, emin - fb - 2),
+               ((1 << (p + 1)) - 3, emin - fb - 2), (1, emin), ((1 << fb) - 1, emin - fb),
+               (1, emin - fb), (1, emin - fb - 1), (3, emin - fb - 2), (1, emin - fb - 2),
+               (3, emin - fb - 1), ((1 << (p + 1)) + 1, emin - p)]
+    for numerator, scale in targets:
+        for _ in range(max(reps // 10, 2)):
+            divisor = random_significand(fmt, rng)
+            sb = rng.randrange(0, 60)
+            b = from_integer(fmt, sign(), divisor, sb - fb)
+            for a in neighbours(fmt, sign(), numerator * divisor, scale + sb - fb):
+                yield "underflow", a, b
+    for _ in range(reps):
+        a = pack(fmt, sign(), rng.randrange(0, 40), rng.getrandbits(fb))
+        b = pack(fmt, sign(), rng.randrange(2 * emax - 40, 2 * emax + 1), rng.getrandbits(fb))
+        yield "underflow_deep", a, b
+
+    # quotients near and past the largest finite value
+    targets = [((1 << (p + 1)) - 1, emax - fb - 1), ((1 << p) - 1, emax - fb), (1, emax + 1),
+               ((1 << (p + 1)) + 1, emax - p + 1), ((1 << (p + 1)) - 3, emax - fb - 1)]
+    for numerator, scale in targets:
+        for _ in range(max(reps // 10, 2)):
+            divisor = random_significand(fmt, rng)
+            sb = rng.randrange(-60, 0)
+            b = from_integer(fmt, sign(), divisor, sb - fb)
+            for a in neighbours(fmt, sign(), numerator * divisor, scale + sb - fb):
+                yield "overflow", a, b
+    for _ in range(reps):
+        a = pack(fmt, sign(), rng.randrange(2 * emax - 40, 2 * emax + 1), rng.getrandbits(fb))
+        b = pack(fmt, sign(), rng.randrange(0, 40), rng.getrandbits(fb))
+        yield "overflow_deep", a, b
+
+    # leading five fraction bits of divisor and dividend
+    for lead_b in range(32):
+        for lead_a in range(32):
+            for rest in ("random", "zeros", "ones"):
+                b = from_integer(fmt, sign(), random_significand(fmt, rng, lead_b, rest), near_one())
+                a = from_integer(fmt, sign(), random_significand(fmt, rng, lead_a), near_one())
+                yield "leading_bits", a, b
+
+    # all-ones significands
+    ones = (1 << p) - 1
+    high = 1 << (p - 1)
+    pairs = [(ones, ones), (ones, high), (high, ones), (ones, ones - 1), (ones - 1, ones),
+             (high, high + 1), (high + 1, high), (ones, ones - 2)]
+    for x, y in pairs:
+        for _ in range(max(reps // 20, 2)):
+            yield "all_ones", from_integer(fmt, sign(), x, near_one()), \
+                from_integer(fmt, sign(), y, near_one())
+    for _ in range(max(reps // 4, 4)):
+        maxsub = pack(fmt, sign(), 0, (1 << fb) - 1)
+        other = pack(fmt, sign(), rng.randrange(1, 2 * emax), (1 << fb) - 1)
+        yield "all_ones", maxsub, other
+        yield "all_ones", other, maxsub
+        yield "all_ones", other, pack(fmt, sign(), rng.randrange(1, 2 * emax), rng.getrandbits(fb))
+
+
+def sqrt_cases(fmt, rng, reps):
+    """(class, a) for the square root, the operand unboxed."""
+    p = precision(fmt)
+    fb = FMT[fmt]["fbits"]
+    emin, emax = exponent_limits(fmt)
+    even = lambda: 2 * rng.randrange(-20, 20)
+
+    # exact roots, and one unit off them
+    for _ in range(reps):
+        width = rng.randrange(1, p // 2 + 1)
+        root = rng.getrandbits(width) | (1 << (width - 1)) | 1
+        scale = even()
+        a = from_integer(fmt, 0, root * root, scale)
+        yield "exact", a
+        for off in neighbours(fmt, 0, root * root * 2 + 1, scale - 1)[::3]:
+            yield "exact_neighbour", off
+
+    # within a unit of a midpoint
+    for _ in range(reps):
+        midpoint = (rng.getrandbits(p) | (1 << p)) | 1
+        for a in neighbours(fmt, 0, midpoint * midpoint, even() - 2 * p):
+            yield "midpoint", a
+
+    # subnormal operands, every normalization shift
+    for shift in range(fb):
+        for _ in range(max(reps // 40, 1)):
+            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift) if shift < fb - 1 else 1
+            yield "subnormal_operand", pack(fmt, 0, 0, frac)
+            yield "subnormal_operand", pack(fmt, 0, 0, 1 << (fb - 1 - shift))
+
+    # leading five fraction bits of the operand at both exponent parities, and of the root
+    for lead in range(32):
+        for parity in (0, 1):
+            for rest in ("random", "zeros", "ones", "random", "random"):
+                yield "leading_bits", from_integer(fmt, 0, random_significand(fmt, rng, lead, rest),
+                                                   even() + parity - fb)
+        for _ in range(6):
+            root = random_significand(fmt, rng, lead)
+            for a in neighbours(fmt, 0, root * root, even() - 2 * fb)[1:3]:
+                yield "root_leading_bits", a
+
+    # all-ones significands and the extremes of the range
+    ones = (1 << p) - 1
+    for value in (ones, ones - 1, 1 << (p - 1), (1 << (p - 1)) + 1):
+        for scale in (0, 1, 2 * emax - 2 * fb, 2 * emax - 2 * fb - 1, emin - fb, emin - fb + 1):
+            bits = from_integer(fmt, 0, value, scale - fb + fb) if value else None
+            if bits is not None:
+                yield "all_ones", bits
+    yield "all_ones", pack(fmt, 0, 0, (1 << fb) - 1)
+    yield "all_ones", pack(fmt, 0, 2 * emax, (1 << fb) - 1)
+
+
+def divider_specials(fmt):
+    f = FMT[fmt]
+    fb = f["fbits"]
+    top = (1 << f["ebits"]) - 1
+    bias = top >> 1
+    quiet = 1 << (fb - 1)
+    out = []
+    for s in (0, 1):
+        out += [pack(fmt, s, 0, 0), pack(fmt, s, top, 0), pack(fmt, s, top, quiet),
+                pack(fmt, s, top, quiet | 1), pack(fmt, s, top, (1 << fb) - 1),
+                pack(fmt, s, top, 1), pack(fmt, s, top, quiet - 1), pack(fmt, s, top, 0x2a5),
+                pack(fmt, s, bias, 0), pack(fmt, s, 0, 1), pack(fmt, s, 0, (1 << fb) - 1),
+                pack(fmt, s, 1, 0), pack(fmt, s, top - 1, (1 << fb) - 1),
+                pack(fmt, s, bias + 3, 0x5 << (fb - 4))]
+    return out
+
+
+def divider_cases(rng, count):
+    reps = max(count // 50, 4)
+    for fmt in (0, 1):
+        box = (lambda v: v) if fmt == 1 else (lambda v: BOX | v)
+        directed = [(k, "div", box(a), box(b)) for k, a, b in divide_cases(fmt, rng, reps)
+                    if a is not None and b is not None]
+        directed += [(k, "sqrt", box(a), box(a)) for k, a in sqrt_cases(fmt, rng, reps)
+                     if a is not None]
+        for n, (klass, name, a, b) in enumerate(directed):
+            if klass.endswith("leading_bits"):
+                yield klass, name, fmt, n % 5, a, b
+            else:
+                for rm in range(5):
+                    yield klass, name, fmt, rm, a, b
+
+        # specials against specials and against ordinary values, unboxed singles among them
+        pool = [box(x) for x in divider_specials(fmt)]
+        if fmt == 0:
+            pool += [0x000000003f800000, 0x7fffffff3f800000, 0xfffffffe7f800001, 0]
+        ordinary = [box(pack(fmt, s, (1 << (FMT[fmt]["ebits"] - 1)) + 2, 0x1234)) for s in (0, 1)]
+        for i, x in enumerate(pool + ordinary):
+            for j, y in enumerate(pool + ordinary):
+                yield "special", "div", fmt, (i + j) % 5, x, y
+        for x in pool + ordinary:
+            for rm in range(5):
+                yield "special", "sqrt", fmt, rm, x, x
+        for rm in range(5):
+            for s in (0, 1):
+                negative = box(pack(fmt, 1, rng.randrange(0, 1 << FMT[fmt]["ebits"]) if s else 0,
+                                    rng.getrandbits(FMT[fmt]["fbits"]) | 1))
+                yield "special", "sqrt", fmt, rm, negative, negative
+
+        # random operands, fixed seed
+        specials_pool = specials(fmt)
+        for n in range(count):
+            for name in ("div", "sqrt"):
+                if n % 2:
+                    a = box(random_value(fmt, rng))
+                    b = box(random_value(fmt, rng))
+                else:
+                    a = operand(fmt, rng, specials_pool)
+                    b = operand(fmt, rng, specials_pool)
+                if name == "sqrt" and n % 4 < 3:
+                    a &= ~(1 << (FMT[fmt]["width"] - 1))
+                yield "random", name, fmt, n % 5, a, b
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=300, help="random vectors per operation")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--divider", action="store_true",
+                        help="divide and square-root cases only, directed and random")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
 
     sf.set_tininess_mode(sf.TininessMode.AFTER_ROUNDING)
     rng = random.Random(args.seed)
     lines = []
-    for name, fmt, kind, rm, a, b, c in cases(rng, args.count):
+    if args.divider:
+        tally = {}
+        stream = []
+        for klass, name, fmt, rm, a, b in divider_cases(rng, args.count):
+            key = (klass, name, FMT[fmt]["p"])
+            tally[key] = tally.get(key, 0) + 1
+            stream.append((name, fmt, 0, rm, a, b, 0))
+        for (klass, name, p), number in sorted(tally.items()):
+            print(f"{p} {name} {klass}: {number}")
+    else:
+        stream = cases(rng, args.count)
+    for name, fmt, kind, rm, a, b, c in stream:
         expected, flags, int_dest = expect(name, fmt, rm, a, b, c, kind)
         field_rm, frm = rm, 0
         if name in ROUNDED and rng.random() < 0.2:

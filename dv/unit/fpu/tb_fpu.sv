@@ -150,6 +150,16 @@ module tb_fpu;
   logic div_request_pending;
   int div_latency_checks;
 
+  // divides killed while they iterate, and the issue of the next one
+  int div_rob;
+  int div_kills;
+  int div_kill_cycle;
+  logic div_restart_pending;
+  int div_restarts;
+  int div_restart_first;
+  int div_restart_gap_min;
+  int div_restart_gap_max;
+
   function automatic logic special_operand(xlen_t raw, fp_fmt_e fmt);
     if (fmt == FMT_D) return raw[62:52] == '1 || raw[62:0] == '0;
     if (raw[63:32] != '1) return 1'b1;
@@ -378,9 +388,27 @@ module tb_fpu;
     end
   endtask
 
+  task automatic kill_divide();
+    brtag_t tags[$];
+    for (int t = 0; t < NUM_CHECKPOINTS; t++) begin
+      if (flight[div_rob].brmask[t]) tags.push_back(brtag_t'(t));
+    end
+    if (tags.size() != 0 && $urandom_range(0, 1) == 0) begin
+      apply_branch(1'b1, tags[$urandom_range(0, tags.size() - 1)]);
+    end else begin
+      apply_flush();
+    end
+    div_kills++;
+    div_kill_cycle = cycle;
+    div_restart_pending = 1'b1;
+  endtask
+
   string path;
   int position;
   int kill_rate;
+  int flush_rate;
+  int div_kill_rate;
+  int eager_div;
   int event_kind;
 
   initial begin
@@ -395,10 +423,20 @@ module tb_fpu;
     div_in_flight = 0;
     div_request_pending = 1'b0;
     div_latency_checks = 0;
+    div_rob = -1;
+    div_kills = 0;
+    div_restart_pending = 1'b0;
+    div_restarts = 0;
+    div_restart_first = 0;
+    div_restart_gap_min = 0;
+    div_restart_gap_max = 0;
     foreach (flight[r])
     flight[r] = '{live: 1'b0, killed: 1'b0, index: 0, due: 0, written: 1'b0, brmask: '0};
     if (!$value$plusargs("vectors=%s", path)) path = "build/unit/fpu/vectors.txt";
     if (!$value$plusargs("kill_rate=%d", kill_rate)) kill_rate = 40;
+    if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 1;
+    if (!$value$plusargs("div_kill_rate=%d", div_kill_rate)) div_kill_rate = 0;
+    if (!$value$plusargs("eager_div=%d", eager_div)) eager_div = 0;
     load_vectors(path);
 
     csr.frm = '0;
@@ -423,7 +461,7 @@ module tb_fpu;
       // branch resolution or a flush, applied below to the new micro-ops too
       event_kind = 0;
       if ($urandom_range(0, 999) < kill_rate) event_kind = 1;
-      else if ($urandom_range(0, 4999) == 0) event_kind = 2;
+      else if ($urandom_range(0, 4999) < flush_rate) event_kind = 2;
 
       // up to one micro-op per pipe, keeping the write slots apart
       for (int which = 0; which < 3 && position < vectors.size(); which++) begin
@@ -431,7 +469,7 @@ module tb_fpu;
         int due;
         logic dyn_clash;
         v = vectors[position];
-        if ($urandom_range(0, 3) == 0) continue;
+        if ($urandom_range(0, 3) == 0 && !(eager_div != 0 && v.fu == FU_FDIV)) continue;
         if (v.fu == FU_FMA && which != 0) continue;
         if (v.fu == FU_I2F && which != 2) continue;
         if (v.fu != FU_FMA && v.fu != FU_I2F && which != 1) continue;
@@ -452,6 +490,16 @@ module tb_fpu;
           div_issue_cycle = cycle;
           div_issue_index = position;
           div_request_pending = 1'b1;
+          div_rob = next_rob;
+          if (div_restart_pending) begin
+            if (div_restarts == 0 || cycle - div_kill_cycle < div_restart_gap_min)
+              div_restart_gap_min = cycle - div_kill_cycle;
+            if (cycle - div_kill_cycle > div_restart_gap_max)
+              div_restart_gap_max = cycle - div_kill_cycle;
+            if (cycle - div_kill_cycle == 1) div_restart_first++;
+            div_restarts++;
+            div_restart_pending = 1'b0;
+          end
         end
         issue(position, which);
         position++;
@@ -461,6 +509,13 @@ module tb_fpu;
         apply_branch($urandom_range(0, 3) == 0, brtag_t'($urandom_range(0, NUM_CHECKPOINTS - 1)));
       end else if (event_kind == 2) begin
         apply_flush();
+      end
+
+      // kill the divide at any point before its write, its own write cycle included
+      if (div_kill_rate != 0 && event_kind == 0 && div_rob >= 0 && flight[div_rob].live &&
+          !flight[div_rob].killed && !flight[div_rob].written &&
+          $urandom_range(0, 999) < div_kill_rate) begin
+        kill_divide();
       end
 
       // divider slot: grant most requests, reserving the write six cycles on
@@ -512,6 +567,16 @@ module tb_fpu;
     $display("tb_fpu: %0d sent, %0d completed, %0d killed, %0d checks, %0d errors", sent,
              completed, killed_count, checks, errors);
     $display("tb_fpu: %0d divider latencies checked", div_latency_checks);
+    if (div_kill_rate != 0) begin
+      $display("tb_fpu: %0d divides killed, %0d followed by a divide, %0d of them in the next cycle",
+               div_kills, div_restarts, div_restart_first);
+      $display("tb_fpu: %0d to %0d cycles from the kill to the next divide", div_restart_gap_min,
+               div_restart_gap_max);
+      if (div_restarts == 0) begin
+        $error("no divide was started after a killed one");
+        errors++;
+      end
+    end
     if (completed + killed_count != sent) begin
       $error("%0d micro-ops neither completed nor killed", sent - completed - killed_count);
       errors++;
