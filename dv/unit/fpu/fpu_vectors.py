@@ -328,6 +328,13 @@ def random_significand(fmt, rng, lead=None, rest="random"):
     return (1 << (p - 1)) | (lead << low) | tail
 
 
+def repeated_digits(fmt):
+    """Significands longer than the format whose radix-4 digits repeat the extremes."""
+    length = precision(fmt) // 2 + 4
+    return [int("1" + "01" * length, 2), int("1" + "10" * length, 2),
+            (1 << (2 * length + 1)) - 1, (1 << (2 * length)) + 1]
+
+
 def divide_cases(fmt, rng, reps):
     """(class, a, b) for the divider, the operands unboxed."""
     p = precision(fmt)
@@ -382,7 +389,7 @@ def divide_cases(fmt, rng, reps):
     # subnormal operands, every normalization shift
     for shift in range(fb):
         for _ in range(max(reps // 40, 1)):
-            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift) if shift < fb - 1 else 1
+            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift)
             tiny = pack(fmt, sign(), 0, frac)
             other = pack(fmt, sign(), rng.randrange(1, 2 * emax), rng.getrandbits(fb))
             small = pack(fmt, sign(), 0, rng.getrandbits(fb) | 1)
@@ -426,9 +433,23 @@ def divide_cases(fmt, rng, reps):
     for lead_b in range(32):
         for lead_a in range(32):
             for rest in ("random", "zeros", "ones"):
-                b = from_integer(fmt, sign(), random_significand(fmt, rng, lead_b, rest), near_one())
-                a = from_integer(fmt, sign(), random_significand(fmt, rng, lead_a), near_one())
+                divisor = random_significand(fmt, rng, lead_b, rest)
+                dividend = random_significand(fmt, rng, lead_a)
+                b = from_integer(fmt, sign(), divisor, near_one())
+                a = from_integer(fmt, sign(), dividend, near_one())
                 yield "leading_bits", a, b
+
+    # quotients of repeated extreme digits, which hold the residual at its bounds, for every
+    # leading pattern of the divisor
+    for lead in range(32):
+        for rest in ("random", "zeros", "ones"):
+            for quotient in repeated_digits(fmt):
+                divisor = random_significand(fmt, rng, lead, rest)
+                sb = near_one()
+                b = from_integer(fmt, sign(), divisor, sb - fb)
+                scale = sb - fb - quotient.bit_length() + 1 + near_one()
+                for a in neighbours(fmt, sign(), quotient * divisor, scale):
+                    yield "extreme_digits", a, b
 
     # all-ones significands
     ones = (1 << p) - 1
@@ -473,7 +494,7 @@ def sqrt_cases(fmt, rng, reps):
     # subnormal operands, every normalization shift
     for shift in range(fb):
         for _ in range(max(reps // 40, 1)):
-            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift) if shift < fb - 1 else 1
+            frac = (1 << (fb - 1 - shift)) | rng.getrandbits(fb - 1 - shift)
             yield "subnormal_operand", pack(fmt, 0, 0, frac)
             yield "subnormal_operand", pack(fmt, 0, 0, 1 << (fb - 1 - shift))
 
@@ -481,20 +502,26 @@ def sqrt_cases(fmt, rng, reps):
     for lead in range(32):
         for parity in (0, 1):
             for rest in ("random", "zeros", "ones", "random", "random"):
-                yield "leading_bits", from_integer(fmt, 0, random_significand(fmt, rng, lead, rest),
-                                                   even() + parity - fb)
+                radicand = random_significand(fmt, rng, lead, rest)
+                yield "leading_bits", from_integer(fmt, 0, radicand, even() + parity - fb)
         for _ in range(6):
             root = random_significand(fmt, rng, lead)
             for a in neighbours(fmt, 0, root * root, even() - 2 * fb)[1:3]:
                 yield "root_leading_bits", a
 
+    # roots of repeated extreme digits after every leading pattern
+    for lead in range(32):
+        for tail in repeated_digits(fmt):
+            places = tail.bit_length() - 1
+            root = (((1 << 5) | lead) << places) | (tail - (1 << places))
+            for a in neighbours(fmt, 0, root * root, even() - 2 * (root.bit_length() - 1)):
+                yield "root_extreme_digits", a
+
     # all-ones significands and the extremes of the range
     ones = (1 << p) - 1
     for value in (ones, ones - 1, 1 << (p - 1), (1 << (p - 1)) + 1):
-        for scale in (0, 1, 2 * emax - 2 * fb, 2 * emax - 2 * fb - 1, emin - fb, emin - fb + 1):
-            bits = from_integer(fmt, 0, value, scale - fb + fb) if value else None
-            if bits is not None:
-                yield "all_ones", bits
+        for exponent in (0, 1, emax, emax - 1, emin, emin + 1):
+            yield "all_ones", from_integer(fmt, 0, value, exponent - fb)
     yield "all_ones", pack(fmt, 0, 0, (1 << fb) - 1)
     yield "all_ones", pack(fmt, 0, 2 * emax, (1 << fb) - 1)
 
@@ -516,6 +543,13 @@ def divider_specials(fmt):
     return out
 
 
+DIGIT_FAULTS = {
+    0: [(0xc57d560a, 0xc197ffff), (0x3ffd5554, 0x4b17ffff), (0xc77d5555, 0xb617ffff)],
+    1: [(0xc58faac155890d74, 0xc1f2ffffffffffff), (0x400faaaaaaaaaaaa, 0x4222ffffffffffff),
+        (0xbe1faaaaaaaaaaaa, 0xbeb2ffffffffffff)],
+}
+
+
 def divider_cases(rng, count):
     reps = max(count // 50, 4)
     for fmt in (0, 1):
@@ -525,11 +559,16 @@ def divider_cases(rng, count):
         directed += [(k, "sqrt", box(a), box(a)) for k, a in sqrt_cases(fmt, rng, reps)
                      if a is not None]
         for n, (klass, name, a, b) in enumerate(directed):
-            if klass.endswith("leading_bits"):
+            if klass.endswith(("leading_bits", "extreme_digits")):
                 yield klass, name, fmt, n % 5, a, b
             else:
                 for rm in range(5):
                     yield klass, name, fmt, rm, a, b
+
+        # divisors just below 1.0011 with quotients of repeated digits 2
+        for a, b in DIGIT_FAULTS[fmt]:
+            for rm in range(5):
+                yield "digit_faults", "div", fmt, rm, box(a), box(b)
 
         # specials against specials and against ordinary values, unboxed singles among them
         pool = [box(x) for x in divider_specials(fmt)]

@@ -394,7 +394,7 @@ module tb_fpu;
       if (flight[div_rob].brmask[t]) tags.push_back(brtag_t'(t));
     end
     if (tags.size() != 0 && $urandom_range(0, 1) == 0) begin
-      apply_branch(1'b1, tags[$urandom_range(0, tags.size() - 1)]);
+      apply_branch(1'b1, tags[$urandom_range(0, tags.size()-1)]);
     end else begin
       apply_flush();
     end
@@ -409,6 +409,7 @@ module tb_fpu;
   int flush_rate;
   int div_kill_rate;
   int eager_div;
+  int max_errors;
   int event_kind;
 
   initial begin
@@ -437,6 +438,7 @@ module tb_fpu;
     if (!$value$plusargs("flush_rate=%d", flush_rate)) flush_rate = 1;
     if (!$value$plusargs("div_kill_rate=%d", div_kill_rate)) div_kill_rate = 0;
     if (!$value$plusargs("eager_div=%d", eager_div)) eager_div = 0;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
     load_vectors(path);
 
     csr.frm = '0;
@@ -514,7 +516,9 @@ module tb_fpu;
       // kill the divide at any point before its write, its own write cycle included
       if (div_kill_rate != 0 && event_kind == 0 && div_rob >= 0 && flight[div_rob].live &&
           !flight[div_rob].killed && !flight[div_rob].written &&
-          $urandom_range(0, 999) < div_kill_rate) begin
+          $urandom_range(
+              0, 999
+          ) < div_kill_rate) begin
         kill_divide();
       end
 
@@ -560,7 +564,7 @@ module tb_fpu;
         errors++;
         break;
       end
-      if (errors > 20) break;
+      if (errors > max_errors) break;
     end
 
     repeat (30) @(posedge clk);
@@ -568,8 +572,9 @@ module tb_fpu;
              completed, killed_count, checks, errors);
     $display("tb_fpu: %0d divider latencies checked", div_latency_checks);
     if (div_kill_rate != 0) begin
-      $display("tb_fpu: %0d divides killed, %0d followed by a divide, %0d of them in the next cycle",
-               div_kills, div_restarts, div_restart_first);
+      $display(
+          "tb_fpu: %0d divides killed, %0d followed by a divide, %0d of them in the next cycle",
+          div_kills, div_restarts, div_restart_first);
       $display("tb_fpu: %0d to %0d cycles from the kill to the next divide", div_restart_gap_min,
                div_restart_gap_max);
       if (div_restarts == 0) begin

@@ -19,7 +19,7 @@ $(FPU_VECTORS)/divider_%.txt: dv/unit/fpu/fpu_vectors.py
 	@mkdir -p $(@D)
 	python3 dv/unit/fpu/fpu_vectors.py --divider --seed $* --count 5000 -o $@ > $@.classes
 
-FPU_DIV_DRIVE := +kill_rate=0 +flush_rate=0 +eager_div=1
+FPU_DIV_DRIVE := +kill_rate=0 +flush_rate=0 +eager_div=1 +max_errors=500
 $(eval $(call sim_test,fpu_div,$(FPU_TB),tb_fpu,11,\
   +vectors=$(FPU_VECTORS)/divider_11.txt $(FPU_DIV_DRIVE)))
 TEST_DEPS_fpu_div = $(FPU_VECTORS)/divider_11.txt
