@@ -7,27 +7,27 @@ module dgf_srt_digit (
   typedef logic signed [7:0] threshold_t;
 
   // least estimate, in 1/32, that selects each digit, by the four divisor bits below its
-  // leading one. The margins also hold for a square root after its first digit.
+  // leading one. The values are printed by dgf_srt_digit_table.py, which also checks a
+  // table against the bounds of division and of the square root.
   localparam threshold_t MinusOne[16] = '{
-      -24,
       -25,
-      -26,
+      -27,
       -28,
       -30,
       -31,
       -33,
       -34,
-      -35,
-      -37,
+      -36,
+      -36,
       -39,
       -40,
       -42,
       -43,
-      -44,
-      -46
+      -45,
+      -46,
+      -47
   };
   localparam threshold_t Zero[16] = '{
-      -8,
       -9,
       -9,
       -10,
@@ -36,48 +36,49 @@ module dgf_srt_digit (
       -11,
       -12,
       -12,
-      -13,
+      -12,
       -13,
       -14,
       -14,
       -15,
       -15,
+      -16,
       -16
   };
   localparam threshold_t PlusOne[16] = '{
       8,
+      8,
       9,
       9,
-      9,
+      10,
       10,
       11,
       11,
       12,
       12,
-      12,
+      13,
       13,
       14,
       14,
       15,
-      15,
       15
   };
   localparam threshold_t PlusTwo[16] = '{
-      25,
+      24,
+      26,
       27,
       29,
       30,
-      31,
+      32,
       33,
-      34,
+      35,
       36,
       38,
       39,
-      40,
+      41,
       42,
-      43,
+      44,
       45,
-      47,
       48
   };
 
