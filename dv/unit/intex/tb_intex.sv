@@ -641,13 +641,14 @@ module tb_intex;
     return (6 + quotient_bits / 4 > 9) ? 6 + quotient_bits / 4 : 9;
   endfunction
 
-  task automatic run_div(md_op_e op, xlen_t a, xlen_t b, output int latency);
+  task automatic run_div(md_op_e op, xlen_t a, xlen_t b, output int latency, input bit given = 1'b0,
+                         input xlen_t given_want = '0);
     uop_t u;
     int cycle;
     int grant_cycle;
     xlen_t want;
     u = make_uop(FU_DIV, op_t'(op), 1'b0, '0, preg_t'($urandom_range(1, 143)), 7);
-    want = model_md(op, a, b);
+    want = given ? given_want : model_md(op, a, b);
     @(negedge clk);
     exec_muldiv.valid = 1'b1;
     exec_muldiv.uop   = u;
@@ -734,6 +735,33 @@ module tb_intex;
              div_latency_long);
     checks++;
     if (div_latency_short >= div_latency_long) fail("no early exit on a short dividend");
+  endtask
+
+  // divisors at the edges of the digit table's intervals, from the vector file
+  task automatic test_div_vectors();
+    md_op_e dops[8] = '{MD_DIV, MD_DIVU, MD_REM, MD_REMU, MD_DIVW, MD_DIVUW, MD_REMW, MD_REMUW};
+    string path;
+    int fd;
+    int count;
+    int op;
+    int latency;
+    xlen_t a;
+    xlen_t b;
+    xlen_t want;
+    xlen_t model;
+    if (!$value$plusargs("div_vectors=%s", path)) path = "build/unit/intex/div_vectors.txt";
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open vector file %s", path);
+    if ($fscanf(fd, "%d", count) != 1) $fatal(1, "bad vector file header");
+    for (int i = 0; i < count; i++) begin
+      if ($fscanf(fd, "%d %h %h %h", op, a, b, want) != 4) $fatal(1, "bad vector line %0d", i + 2);
+      // the generator and the testbench model must agree before the divider is judged
+      model = model_md(dops[op], a, b);
+      expect_equal($sformatf("reference models on %s %h %h", dops[op].name(), a, b), model, want);
+      run_div(dops[op], a, b, latency, 1'b1, want);
+    end
+    $fclose(fd);
+    $display("tb_intex: %0d divide vectors from %s", count, path);
   endtask
 
   // csr read-modify-write through the rob's port
@@ -887,6 +915,7 @@ module tb_intex;
     test_alu(4000);
     test_mul(1500);
     test_div(150);
+    test_div_vectors();
     test_csr();
     test_sfence_and_fp1();
     test_kill();
