@@ -83,7 +83,7 @@ TESTS_CORE_ONLY += ubtb_loop_rate ubtb_loop_counts ubtb_alternating ubtb_disagre
 # ALU-BR select, timed with mcycle
 TESTS_CORE_ONLY += alubr_priority
 # a failed fill, which Spike cannot answer
-TESTS_CORE_ONLY += dr15_fill_error lsu_fill_error_forward
+TESTS_CORE_ONLY += dr15_fill_error lsu_fill_error_forward lsu_fill_error_sweep
 # atomics to the ordering device, which Spike sees as plain memory
 TESTS_CORE_ONLY += io_atomic io_atomic_sv39 io_atomic_sv48
 # a fetch bus error, which Spike cannot answer
