@@ -124,6 +124,7 @@ module dgf_issue
   logic [    LANES-1:0]                                rearm_valid;
   logic [    LANES-1:0]                                retry_valid;
   logic [    LANES-1:0]                                release_valid;
+  logic [    LANES-1:0]                                release_hold;
   logic [    LANES-1:0][QUEUE_INDEX_W-1:0]             rearm_index;
   logic [    LANES-1:0][QUEUE_INDEX_W-1:0]             retry_index;
   logic [    LANES-1:0][QUEUE_INDEX_W-1:0]             release_index;
@@ -238,6 +239,7 @@ module dgf_issue
         .retry_valid  (retry_valid[FirstLane+:Selects]),
         .retry_index  (retry_index[FirstLane+:Selects]),
         .release_valid(release_valid[FirstLane+:Selects]),
+        .release_hold (release_hold[FirstLane+:Selects]),
         .release_index(release_index[FirstLane+:Selects]),
         .branch       (branch),
         .flush        (flush)
@@ -386,7 +388,8 @@ module dgf_issue
       squash_rf2[l] = (l == LANE_LD) && rf2_q[l].valid && wakeup.replay_announce;
       retry_valid[l] = squash_rf2[l] && !kill_rf2[l];
       retry_index[l] = rf2_q[l].index;
-      release_valid[l] = rf2_q[l].valid && !squash_rf2[l] && !kill_rf2[l];
+      release_valid[l] = rf2_q[l].valid && !kill_rf2[l];
+      release_hold[l] = squash_rf2[l];
       release_index[l] = rf2_q[l].index;
 
       rf1_d[l] = is_op[l];
@@ -615,13 +618,16 @@ module dgf_issue
     end
   end
 
-  // A csr in RF1 keeps alu-br from selecting, so its wake never meets
-  // alu-br's own and can take the same queue slot.
+  // A csr in RF1 keeps alu-br from selecting, so its wake never meets alu-br's own and can
+  // take the same queue slot. The slot is an OR of the two, which keeps a select off the late
+  // register number. Both use port IWB_ALUBR.
   always_comb begin
     queue_int_wake[WAKE_ALU0] = int_wake[WAKE_ALU0];
     queue_int_wake[WAKE_ALU0+1] = int_wake[WAKE_ALU0+1];
-    queue_int_wake[WAKE_ALU0+2] = int_wake[WAKE_CSR].valid ? int_wake[WAKE_CSR] :
-        int_wake[WAKE_ALU0+2];
+    queue_int_wake[WAKE_ALU0+2].valid = int_wake[WAKE_ALU0+2].valid || int_wake[WAKE_CSR].valid;
+    queue_int_wake[WAKE_ALU0+2].pdst = int_wake[WAKE_ALU0+2].pdst |
+        (csr_bubble_q ? int_wake[WAKE_CSR].pdst : '0);
+    queue_int_wake[WAKE_ALU0+2].port = PORT_W'(IWB_ALUBR);
     queue_int_wake[QUEUE_WAKE_SHARED] = int_wake[WAKE_SHARED];
     queue_int_wake[QUEUE_WAKE_LD] = int_wake[WAKE_LD];
   end

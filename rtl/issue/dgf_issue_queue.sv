@@ -60,7 +60,9 @@ module dgf_issue_queue
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] rearm_index,
     input logic [SELECTS-1:0]                    retry_valid,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] retry_index,
+    // a release that is withdrawn late in the cycle, when the load pipe replays its micro-op
     input logic [SELECTS-1:0]                    release_valid,
+    input logic [SELECTS-1:0]                    release_hold,
     input logic [SELECTS-1:0][QUEUE_INDEX_W-1:0] release_index,
 
     dgf_branch_if.sink branch,
@@ -94,7 +96,6 @@ module dgf_issue_queue
 
   // cancels found on each resident source this cycle, by any cancel and by the load cancel alone
   logic        [DEPTH-1:0][SRCS-1:0] src_cancel;
-  logic        [DEPTH-1:0][SRCS-1:0] src_load_cancel;
   logic        [DEPTH-1:0][SRCS-1:0] src_reads;
 
   // write banks: even entries and odd entries
@@ -406,17 +407,6 @@ module dgf_issue_queue
     end
   end
 
-  // the load cancel alone, which RF1 reads without waiting for the lane cancels
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      for (int s = 0; s < SRCS; s++) begin
-        src_load_cancel[i][s] = src_fp(uop_q[i], s) ?
-            fp_cancel.valid && fp_cancel.pdst == src_preg(uop_q[i], s) :
-            load_cancel.valid && load_cancel.pdst == src_preg(uop_q[i], s);
-      end
-    end
-  end
-
   always_comb begin
     valid_d  = valid_q;
     issued_d = issued_q;
@@ -448,7 +438,7 @@ module dgf_issue_queue
       if (select_valid[l]) issued_d[select_index[l][IndexW-1:0]] = 1'b1;
       if (rearm_valid[l]) issued_d[rearm_index[l][IndexW-1:0]] = 1'b0;
       if (retry_valid[l]) issued_d[retry_index[l][IndexW-1:0]] = 1'b0;
-      if (release_valid[l]) valid_d[release_index[l][IndexW-1:0]] = 1'b0;
+      if (release_valid[l] && !release_hold[l]) valid_d[release_index[l][IndexW-1:0]] = 1'b0;
     end
 
     // New entries, which are younger than every entry that stays. The state of each bank's next
@@ -624,61 +614,98 @@ module dgf_issue_queue
     end
   end
 
+  // The load cancel, which RF1 reads without waiting for the lane cancels, is compared with the
+  // sources of the entry read by check_index, so the late cancel meets no select.
   always_comb begin
     for (int l = 0; l < SELECTS; l++) begin
-      check_uop[l]   = widen(trim(uop_q[check_index[l][IndexW-1:0]]));
+      uop_t checked;
+      checked        = uop_q[check_index[l][IndexW-1:0]];
+      check_uop[l]   = widen(trim(checked));
       payload_uop[l] = widen(trim(uop_q[payload_index[l][IndexW-1:0]]));
       for (int s = 0; s < SRCS; s++) begin
-        check_load_cancel[l][s] = src_load_cancel[check_index[l][IndexW-1:0]][(PIPE==PIPE_ST)?0:s];
+        int held;
+        preg_t preg;
+        held = (PIPE == PIPE_ST) ? 0 : s;
+        preg = src_preg(checked, held);
+        check_load_cancel[l][s] = src_fp(checked, held) ?
+            fp_cancel.valid && fp_cancel.pdst == preg :
+            load_cancel.valid && load_cancel.pdst == preg;
       end
     end
   end
 
-  // Occupancy. The free entries that stay are counted first, and the write valids, which come
-  // late, pick one of the results worked out for each pair of bank writes. Two writes need a
-  // free entry in each bank, so free counts one entry alone when a bank is full.
+  // Occupancy. The free entries that stay are counted first, with every release taken, and
+  // results are worked out for each pair of bank writes and each set of withdrawn releases. The
+  // write valids and then the release holds, which come last, pick one of them. Two writes need
+  // a free entry in each bank, so free counts one entry alone when a bank is full.
   localparam int WriteCases = 1 << Banks;
+  localparam int HoldCases = 1 << SELECTS;
   logic [CountW-1:0] count_d;
   logic [CountW-1:0] free_d;
   logic              swap_d;
   always_comb begin
-    entry_mask_t                       staying;
-    logic [Banks-1:0][CountW-1:0]      stay_free;
-    logic [CountW-1:0]                 stay_total;
-    logic [Banks-1:0]                  bank_open;
-    logic [Banks-1:0]                  bank_write;
-    logic [WriteCases-1:0][CountW-1:0] case_count;
-    logic [WriteCases-1:0][CountW-1:0] case_free;
-    logic [WriteCases-1:0]             case_swap;
+    entry_mask_t                                       staying;
+    logic [SELECTS-1:0][Banks-1:0]                     kept;
+    logic [Banks-1:0][CountW-1:0]                      stay_free;
+    logic [Banks-1:0]                                  bank_open;
+    logic [Banks-1:0]                                  bank_write;
+    logic [HoldCases-1:0][WriteCases-1:0][CountW-1:0] case_count;
+    logic [HoldCases-1:0][WriteCases-1:0][CountW-1:0] case_free;
+    logic [HoldCases-1:0][WriteCases-1:0]             case_swap;
+    logic [HoldCases-1:0][CountW-1:0]                  hold_count;
+    logic [HoldCases-1:0][CountW-1:0]                  hold_free;
+    logic [HoldCases-1:0]                              hold_swap;
 
     staying = valid_q & ~kill;
+    kept = '0;
+    for (int l = 0; l < SELECTS; l++) begin
+      if (release_valid[l]) begin
+        kept[l][int'(release_index[l][IndexW-1:0]) % Banks] = staying[release_index[l][IndexW-1:0]];
+      end
+    end
     for (int l = 0; l < SELECTS; l++) begin
       if (release_valid[l]) staying[release_index[l][IndexW-1:0]] = 1'b0;
     end
     stay_free = '0;
     for (int i = 0; i < DEPTH; i++) stay_free[i%Banks] += CountW'(!staying[i]);
-    stay_total = stay_free[0] + stay_free[1];
     for (int b = 0; b < Banks; b++) bank_open[b] = |bank_onehot[b];
 
-    for (int c = 0; c < WriteCases; c++) begin
-      logic [Banks-1:0] writes;
-      logic [Banks-1:0] taken;
-      logic [Banks-1:0] full;
-      writes = Banks'(c);
-      taken  = writes & bank_open;
-      for (int b = 0; b < Banks; b++) begin
-        full[b] = stay_free[b] == '0 || (stay_free[b] == CountW'(1) && taken[b]);
+    for (int h = 0; h < HoldCases; h++) begin
+      logic [Banks-1:0][CountW-1:0] held_free;
+      logic [CountW-1:0]            held_total;
+      held_free = stay_free;
+      for (int l = 0; l < SELECTS; l++) begin
+        for (int b = 0; b < Banks; b++) begin
+          held_free[b] -= CountW'(h[l] && kept[l][b]);
+        end
       end
-      case_count[c] = CountW'(DEPTH) - stay_total + CountW'(writes[0]) + CountW'(writes[1]);
-      case_free[c] = stay_total - CountW'(writes[0]) - CountW'(writes[1]);
-      if (|full) case_free[c] = CountW'(case_free[c] != '0);
-      case_swap[c] = stay_free[1] + CountW'(taken[0]) > stay_free[0] + CountW'(taken[1]);
+      held_total = held_free[0] + held_free[1];
+
+      for (int c = 0; c < WriteCases; c++) begin
+        logic [Banks-1:0] writes;
+        logic [Banks-1:0] taken;
+        logic [Banks-1:0] full;
+        writes = Banks'(c);
+        taken  = writes & bank_open;
+        for (int b = 0; b < Banks; b++) begin
+          full[b] = held_free[b] == '0 || (held_free[b] == CountW'(1) && taken[b]);
+        end
+        case_count[h][c] = CountW'(DEPTH) - held_total + CountW'(writes[0]) + CountW'(writes[1]);
+        case_free[h][c] = held_total - CountW'(writes[0]) - CountW'(writes[1]);
+        if (|full) case_free[h][c] = CountW'(case_free[h][c] != '0);
+        case_swap[h][c] = held_free[1] + CountW'(taken[0]) > held_free[0] + CountW'(taken[1]);
+      end
     end
 
     for (int b = 0; b < Banks; b++) bank_write[b] = bank_valid[b] && !bank_kill[b];
-    count_d = case_count[bank_write];
-    free_d  = case_free[bank_write];
-    swap_d  = case_swap[bank_write];
+    for (int h = 0; h < HoldCases; h++) begin
+      hold_count[h] = case_count[h][bank_write];
+      hold_free[h]  = case_free[h][bank_write];
+      hold_swap[h]  = case_swap[h][bank_write];
+    end
+    count_d = hold_count[release_hold];
+    free_d  = hold_free[release_hold];
+    swap_d  = hold_swap[release_hold];
   end
 
   always_ff @(posedge clk) begin

@@ -82,6 +82,7 @@ module tb_issue_queue;
       .retry_valid  (1'b0),
       .retry_index  ('0),
       .release_valid(1'b0),
+      .release_hold (1'b0),
       .release_index('0),
       .branch       (branch.sink),
       .flush        (flush.sink)
