@@ -624,10 +624,8 @@ module dgf_issue
   always_comb begin
     queue_int_wake[WAKE_ALU0] = int_wake[WAKE_ALU0];
     queue_int_wake[WAKE_ALU0+1] = int_wake[WAKE_ALU0+1];
-    queue_int_wake[WAKE_ALU0+2].valid = int_wake[WAKE_ALU0+2].valid || int_wake[WAKE_CSR].valid;
-    queue_int_wake[WAKE_ALU0+2].pdst = int_wake[WAKE_ALU0+2].pdst |
-        (csr_bubble_q ? int_wake[WAKE_CSR].pdst : '0);
-    queue_int_wake[WAKE_ALU0+2].port = PORT_W'(IWB_ALUBR);
+    queue_int_wake[WAKE_ALU0+2] = int_wake[WAKE_CSR].valid ? int_wake[WAKE_CSR] :
+        int_wake[WAKE_ALU0+2];
     queue_int_wake[QUEUE_WAKE_SHARED] = int_wake[WAKE_SHARED];
     queue_int_wake[QUEUE_WAKE_LD] = int_wake[WAKE_LD];
   end
