@@ -24,6 +24,21 @@ module dgf_decode
   vaddr_t [1:0] d1_packet_pc;
   vaddr_t [1:0] d1_packet_target;
 
+  typedef struct packed {
+    slot_t [DECODE_WIDTH-1:0] slots;
+    vaddr_t [1:0]             packet_pc;
+    vaddr_t [1:0]             packet_target;
+    logic                     release_valid;
+    ftq_idx_t                 release_ftq;
+    logic                     release_has_branch;
+  } group_t;
+
+  // skid place, written from d1 while d2 may be held
+  group_t d1_group;
+  group_t skid;
+  group_t d2_next;
+  logic skid_valid;
+
   // d2 register
   slot_t [DECODE_WIDTH-1:0] d2_slots;
   vaddr_t [1:0] d2_packet_pc;
@@ -83,9 +98,12 @@ module dgf_decode
   logic [DECODE_WIDTH-1:0] out_return;
   logic [DECODE_WIDTH-1:0][FETCH_OFFSET_W-1:1] out_offset;
   logic [DECODE_WIDTH-1:0] out_straddle;
+  logic d2_free;
   logic d2_advance;
   logic d1_advance;
+  logic d1_pushed;
   logic redirect_pending;
+  logic redirect_held;
 
   // output register
   macro_op_t [DECODE_WIDTH-1:0] out_ops;
@@ -105,8 +123,8 @@ module dgf_decode
       .pred_offset       (predict.pred_offset),
       .pred_target       (predict.pred_target),
       .advance           (d1_advance),
-      .hold              (redirect_pending || kill),
-      .clear             (kill || (redirect && d2_advance)),
+      .hold              (redirect_pending || redirect_held || kill),
+      .clear             (kill || redirect),
       .slots             (d1_slots),
       .packet_pc         (d1_packet_pc),
       .packet_target     (d1_packet_target),
@@ -115,26 +133,54 @@ module dgf_decode
       .release_has_branch(d1_release_has_branch)
   );
 
+  assign d1_group = '{
+          slots: d1_slots,
+          packet_pc: d1_packet_pc,
+          packet_target: d1_packet_target,
+          release_valid: d1_release_valid,
+          release_ftq: d1_release_ftq,
+          release_has_branch: d1_release_has_branch
+      };
+
+  // The skid place is written whenever it is empty at the start of the cycle and kept only when
+  // d2 does not take the group, so that neither the aligner nor the skid write waits for rename.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      d2_valid         <= 1'b0;
-      d2_release_valid <= 1'b0;
-    end else if (kill || (redirect && d2_advance)) begin
-      d2_valid         <= 1'b0;
-      d2_release_valid <= 1'b0;
-    end else if (d1_advance) begin
-      d2_valid         <= d1_slots[0].valid || d1_release_valid;
-      d2_release_valid <= d1_release_valid;
+    if (!rst_n || kill || redirect) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      skid_valid <= !d2_free;
+    end else begin
+      skid_valid <= d1_pushed && !d2_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (d1_advance) begin
-      d2_slots              <= d1_slots;
-      d2_packet_pc          <= d1_packet_pc;
-      d2_packet_target      <= d1_packet_target;
-      d2_release_ftq        <= d1_release_ftq;
-      d2_release_has_branch <= d1_release_has_branch;
+    if (!skid_valid) skid <= d1_group;
+  end
+
+  // d2 register
+  assign d2_next = skid_valid ? skid : d1_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d2_valid         <= 1'b0;
+      d2_release_valid <= 1'b0;
+    end else if (kill || (redirect && d2_free)) begin
+      d2_valid         <= 1'b0;
+      d2_release_valid <= 1'b0;
+    end else if (d2_free) begin
+      d2_valid         <= skid_valid || d1_pushed;
+      d2_release_valid <= d2_next.release_valid && (skid_valid || d1_advance);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d2_free) begin
+      d2_slots              <= d2_next.slots;
+      d2_packet_pc          <= d2_next.packet_pc;
+      d2_packet_target      <= d2_next.packet_target;
+      d2_release_ftq        <= d2_next.release_ftq;
+      d2_release_has_branch <= d2_next.release_has_branch;
     end
   end
 
@@ -604,9 +650,12 @@ module dgf_decode
 
   // flow control
   assign output_free = !(|out_valid) || (macro.ready && out_offered);
-  assign d2_advance  = !kill && (!d2_valid || output_free);
-  // d1 moves on whatever d2 decides; a redirect found in d2 drops the new group with the buffer
-  assign d1_advance  = !kill && !redirect_pending && d2_advance;
+  assign d2_free     = !d2_valid || output_free;
+  assign d2_advance  = !kill && d2_free;
+  // A redirect found in d2 clears the aligner and the skid in every cycle that it waits there,
+  // because all they hold is younger. From the second such cycle the aligner takes no packet.
+  assign d1_advance  = !kill && !redirect_pending && !skid_valid;
+  assign d1_pushed   = d1_advance && (d1_slots[0].valid || d1_release_valid);
 
   // output register
   always_ff @(posedge clk) begin
@@ -660,20 +709,24 @@ module dgf_decode
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       redirect_pending <= 1'b0;
+      redirect_held    <= 1'b0;
       out_release      <= 1'b0;
     end else if (kill) begin
       redirect_pending <= 1'b0;
+      redirect_held    <= 1'b0;
       out_release      <= 1'b0;
     end else begin
       redirect_pending <= d2_valid && d2_advance && redirect;
+      redirect_held    <= redirect && !d2_free;
       if (output_free) out_release <= d2_valid && (d2_release_valid || redirect);
     end
   end
 
   assign predict.release_valid = out_release && output_free && !kill;
 
+  // the redirect fields follow d2 and are read only in the cycle after its group leaves
   always_ff @(posedge clk) begin
-    if (d2_valid && d2_advance) begin
+    if (d2_valid) begin
       predict.redirect_pc    <= redirect_pc;
       predict.redirect_ftq   <= redirect_ftq;
       predict.redirect_taken <= redirect_taken;
