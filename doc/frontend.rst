@@ -619,17 +619,34 @@ an ordinary fence with its predecessor and successor sets.
 Flow control between decode and rename
 --------------------------------------
 
-A decode group moves on only when the group ahead of it leaves. Rename
-takes the group in decode's output register whole, in the cycle in which
-every macro-op of it can enter R2. That needs R2 to be empty, or its group
-to leave for rename's output stage, which in turn needs dispatch to take
-everything left in that stage in the same cycle. Dispatch's taken count
-therefore reaches rename's ``ready``, the D2 and D1 stages and the fetch
-buffer within one cycle. No register cuts this path, so a group never waits
-a cycle for it and the mispredict loop keeps its 12 cycles.
+Rename takes the group in decode's output register whole, in the cycle in
+which every macro-op of it can enter R2. That needs R2 to be empty, or its
+group to leave for rename's output stage, which in turn needs dispatch to
+take everything left in that stage in the same cycle. Dispatch's taken count
+therefore reaches rename's ``ready`` late in the cycle, although rename
+compares it with the registered count of its valid output entries and puts
+that compare into ``ready`` last. Only the output
+register, the D2 register and the valid bit of a skid place between D1 and
+D2 wait for it, together with the branch-record and block-release hand-over
+that follow rename's take. D1 and the fetch buffer do not.
 
-The stages behind ``ready`` are built so that the late answer drives few
-registers and short logic:
+D1 moves on whenever the skid place was empty at the start of the cycle.
+Its group goes into D2 when D2 is empty or its group leaves for the output
+register, and otherwise into the skid place. A free D2 takes the group in
+the skid place ahead of D1's, and D1 waits while the skid place is full. The
+skid place is written whenever it was empty at the start of the cycle and is
+kept only when D2 did not take the group. A stall of rename for k cycles
+fills it and costs exactly those k cycles, and while groups wait decode
+offers one in every cycle in which rename takes one. A group that finds D2
+free passes the skid place in the same cycle, so the mispredict loop keeps
+its 12 cycles.
+
+A redirect found in D2 clears the fetch buffer and the skid place in every
+cycle in which its group waits in D2, because all they hold is younger.
+From the second such cycle the fetch buffer takes no packet. The redirect
+is sent to fetch in the cycle after its group leaves D2.
+
+The paths inside D1 and D2 are kept short as follows:
 
 * The fetch buffer writes each packet's halfwords, pc, target, FTQ index
   and fault cause once, into the ring place behind the packets present at
@@ -643,14 +660,12 @@ registers and short logic:
   auipc and jalr, bit 6 for the next pc) and takes the bits above from the
   packet pc, as is or plus or minus one, by the low carry and the offset
   sign.
-* Rename compares dispatch's taken count with the registered count of its
-  valid output entries and puts that compare into ``ready`` last.
 * D2 fuses lui and addi, or auipc and jalr, when their two immediates fit in
   32 bits. An upper immediate plus a sign-extended 12-bit one leaves that
   range only when the upper immediate is 0x80000 and the addend negative, so
   D2 tests these bits and does not wait for the sum.
 
-None of these changes what decode and rename deliver in any cycle. The
+None of these bullets changes what decode and rename deliver in any cycle. The
 aligner was compared with its earlier form in lockstep over 1.2 million
 random cycles of packets, stalls, holds and clears, and the split sums with
 the full 49-bit sums over 2 million random pcs and offsets, with no
@@ -738,6 +753,38 @@ unit's worst slack stays in D2 and changes little. In the whole core the
 decode paths that fail start at the D2 register (decode, the redirect
 priority and compaction) and, for the fourth slot's upper halfword, at the
 flags through the pick of four.
+
+Before the skid place, the worst path of the whole core ran from rename's
+output stage through dispatch's take count, rename's ``ready`` and the
+advance of D2 and D1 into the fetch buffer flags. With it, no decode path
+starts in rename, and the decode paths that fail start at the D2 register.
+The D2 paths into the redirect and release FTQ index are new among them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Build (``make synth``)
+     - Before
+     - After
+   * - dgf_core, worst decode end point (ps)
+     - -498.4 (buffer flags)
+     - -197.6 (redirect FTQ index)
+   * - dgf_core, output register from D2 (ps)
+     - -112.1
+     - -108.2
+   * - dgf_core, redirect link (ps)
+     - -109.5
+     - -138.5
+   * - dgf_core, cells
+     - 497,506
+     - 500,504
+   * - dgf_decode alone, worst slack (ps)
+     - 26.8
+     - 48.9
+   * - dgf_decode alone, cells
+     - 22,112
+     - 23,229
 
 Fetch timing
 ------------
