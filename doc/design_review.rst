@@ -524,3 +524,53 @@ mend for ``mbuserr``. Both are fixed in the ROB's CSR file and counters.
        write that sets or clears bits. CSRRW still writes its value as it
        is.
      - ``counter_keep.S``; ``tb_rob`` (counter write forms)
+
+Decode hand-over and the divider digit table
+--------------------------------------------
+
+Decode's D1 stage and the fetch buffer used to advance on rename's ready of
+the same cycle, which depends on dispatch's take count, so one chain of
+logic crossed dispatch, rename and decode in a cycle. A skid place between
+D1 and D2 now ends that chain (Flow control between decode and rename,
+front-end chapter). The change was reviewed against the hand-over rule and
+the redirect rules of that chapter. The divider finding came from new
+divide vectors against SoftFloat and Python integer arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 8 28 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-31
+     - D1, the fetch buffer and the clear on a redirect found in D2 waited
+       on rename's ready, which arrives late from dispatch's take count.
+       A register in that chain must not cost a group in any cycle in
+       which rename takes one.
+     - medium
+     - D1 moves whenever the skid place was empty at the start of the
+       cycle, and D2 takes the skid's group ahead of D1's. A redirect
+       found in D2 clears the fetch buffer and the skid in every cycle
+       it waits there, and from its second cycle the fetch buffer takes
+       no packet.
+     - ``handover_stall.S``, ``handover_alu.S`` (slot events against the
+       group width); ``tb_decode`` (random rename stalls and kills);
+       ``make measure`` (straight_line, straddle_loop,
+       mispredict_latency)
+   * - DR-32
+     - The radix-4 digit table that both dividers share chose digit -2
+       in the divisor interval 1.0010 where it was not safe, at the top
+       of the interval against the estimate's truncation, so divides by
+       divisors whose bits after the leading one read 00101 then ones
+       gave wrong quotients (FP and integer, about 0.1 to 0.3% of such
+       divides).
+     - high
+     - Every threshold is placed midway between its bounds for
+       division, square root and the speculative second digit; the
+       least margin is 0.889/32. ``rtl/common/dgf_srt_digit_table.py``
+       prints and checks the table.
+     - ``tb_fpu`` tests fpu_div and fpu_div_kill (SoftFloat);
+       ``tb_intex`` divide vectors at the edges of every interval

@@ -754,37 +754,10 @@ decode paths that fail start at the D2 register (decode, the redirect
 priority and compaction) and, for the fourth slot's upper halfword, at the
 flags through the pick of four.
 
-Before the skid place, the worst path of the whole core ran from rename's
-output stage through dispatch's take count, rename's ``ready`` and the
-advance of D2 and D1 into the fetch buffer flags. With it, no decode path
-starts in rename, and the decode paths that fail start at the D2 register.
-The D2 paths into the redirect and release FTQ index are new among them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 52 24 24
-
-   * - Build (``make synth``)
-     - Before
-     - After
-   * - dgf_core, worst decode end point (ps)
-     - -498.4 (buffer flags)
-     - -197.6 (redirect FTQ index)
-   * - dgf_core, output register from D2 (ps)
-     - -112.1
-     - -108.2
-   * - dgf_core, redirect link (ps)
-     - -109.5
-     - -138.5
-   * - dgf_core, cells
-     - 497,506
-     - 500,504
-   * - dgf_decode alone, worst slack (ps)
-     - 26.8
-     - 48.9
-   * - dgf_decode alone, cells
-     - 22,112
-     - 23,229
+With the skid place, no path of the whole core from rename reaches decode
+(``make synth``). The decode end points that fail start at the fetch
+buffer's flags, into D2 and the skid place, and at the D2 register, into
+the output register, with -194.1 ps at worst.
 
 Fetch timing
 ------------

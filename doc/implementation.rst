@@ -188,8 +188,11 @@ tree. dgf_fetch was laid out with four threads, with a load of 4 or less on
 the eight cores, on the RTL in which a write of ``mbuserr`` by a CSR
 instruction keeps a bus error that arrives between the instruction's read
 and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
-field; dgf_fetch is unchanged since. dgf_rob and dgf_intex were laid out
-last, on the RTL that ships, as the notes below them say. Before
+field; dgf_fetch is unchanged since. dgf_decode, dgf_intex and dgf_fpu were laid out
+last, on the RTL that ships, with three threads each while other layouts,
+proofs and simulations shared the eight cores, and their routed netlists
+are proved. dgf_rob was laid out on the RTL that ships, as the note below
+it says. Before
 them, dgf_decode and dgf_fpu were laid out one after the other with four
 threads each, while the machine's load on its eight cores was between 4 and
 50. dgf_decode's RTL has the fetch buffer's instruction start marks, set as
@@ -206,10 +209,10 @@ therefore say little.
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
-dgf_decode                   22,112    30,416       0     50.9     0     253.3      8.5    1156.2     53.2       213    pass
+dgf_decode                   23,229    32,599       0     51.3     0     274.0      8.6    1169.2     49.1       104    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    36,801    44,246       0     45.7     0     296.8      8.4    1138.5     56.9       188    pass
-dgf_fpu                      29,568    33,835       0     44.4     0     208.8      9.3    1108.4     53.9       167    pass
+dgf_intex                    36,780    43,975       0     45.6     0     277.5      7.8    1135.6     52.3       115    pass
+dgf_fpu                      29,695    34,138       0     44.6     0     221.9      9.4    1110.4     61.2       307    pass
 dgf_fetch                    29,522    37,959      20     32.7     0     219.2      8.0     908.9     23.6       145    pass
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
@@ -230,28 +233,30 @@ was laid out with four threads by ``make pnr PNR_UNITS=<part> NPROC=4``,
 one at a time, while a CI run held the load of the eight cores between 40
 and 60, and its routed netlist was then proved by ``make equiv EQ_ROUTED=1
 EQ_UNITS=<part>``. The proof column gives that run's time, and a part passes
-only when both the layout and the proof pass. dgf_lsu_load and dgf_lsu_sq
-were laid out again on the RTL that ships, in which the load pipe registers
-its refusal of I/O accesses a stage early and the store queue keeps its
-ordering frontier decoded, with four threads on a lightly loaded machine. dgf_lsu_lq were laid out again on the RTL that ships, in which the load queue forms its replay pick and fields from one-hot vectors and keeps its head decoded, and forwarding takes the waiting store's ID from a one-hot column, with four threads on a machine loaded far beyond its eight cores, so their runtimes say little. dgf_lsu_sq was not laid out on it.
+only when both the layout and the proof pass. The issue queues, dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq were laid out
+again on the RTL that ships, with two or three threads each while other
+layouts, proofs and simulations shared the eight cores, so their runtimes
+say little. That RTL holds the load queue's withdrawn release entering the
+issue queues' occupancy last, the load-cancel check on the checked entry
+alone, and the load pipe's own fill compare for a waiting miss.
 
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 Part                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  Hold BC  Setup BC  Hold WC  Time (s)  Proof (s)  Result
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
-dgf_issue_queue_alu0          7,489    10,142       0     48.5     0     624.4      7.2    1044.9     47.2        96          8    pass
-dgf_issue_queue_st            9,090    11,008       0     45.8     0     606.9      9.9    1035.6     49.9       109         14    pass
-dgf_issue_queue_fp0           6,271     7,719       0     46.0     0     705.1      6.7    1079.4     43.0        96         10    pass
-dgf_issue_queue_ld            5,541     7,207       0     47.6     0     717.8      9.1    1085.3     48.3        86          8    pass
-dgf_issue_queue_alu1          7,489    10,113       0     48.5     0     665.6     10.2    1062.9     49.7        93          9    pass
-dgf_issue_queue_alubr        10,474    15,136       0     50.3     0     207.5      9.3     846.2     48.9       107         13    pass
-dgf_issue_queue_muldiv        6,238     7,674       0     45.9     0     597.7      9.8    1031.1     50.3        97          7    pass
-dgf_issue_queue_fp1           5,267     6,582       0     46.3     0     547.7      8.7    1011.0     48.5        86          6    pass
+dgf_issue_queue_alu0          7,419    10,113       0     48.7     0     564.8      9.7    1008.0     39.4       190          4    pass
+dgf_issue_queue_st            9,241    11,147       0     45.6     0     449.6      9.4     983.8     49.7       195          7    pass
+dgf_issue_queue_fp0           6,421     7,912       0     46.2     0     640.7     10.2    1057.7     46.7       166          4    pass
+dgf_issue_queue_ld            5,432     7,243       0     48.0     0     659.2      9.2    1060.4     50.5       237          3    pass
+dgf_issue_queue_alu1          7,419    10,008       0     48.5     0     665.8      9.6    1064.9     43.1       232          3    pass
+dgf_issue_queue_alubr        10,185    15,068       0     50.9     0     224.6      9.3     836.1     58.1       330          6    pass
+dgf_issue_queue_muldiv        6,184     7,574       0     45.9     0     591.0      8.3    1035.9     48.4        75          4    pass
+dgf_issue_queue_fp1           5,397     6,735       0     46.4     0     573.2      8.4    1020.5     47.7        57          3    pass
 dgf_issue_slots                  61       109       0     76.0     0    1226.1     11.1    1343.1     53.0        69          2    pass
 dgf_issue_ports                 727       952       0     50.9     0     254.7     10.1     877.7     61.9        68          6    pass
 dgf_lsu_dtlb                 12,287    14,094       0     44.4     0     246.3      9.9     867.0     58.6       109         12    pass
-dgf_lsu_load                  4,954    10,526       0     68.1     0     159.2      9.5     823.3     53.6        50          2    pass
-dgf_lsu_lq                   24,543    29,233       2     45.1     0     203.9      9.5     847.7     60.0      1884        191    pass
-dgf_lsu_sq                   44,159    54,577       0     46.3     0     127.9      9.2     802.4     59.8       131         15    pass
+dgf_lsu_load                  4,959    10,526       0     68.1     0     131.2      9.5     810.5     54.0       152          8    pass
+dgf_lsu_lq                   24,503    29,418       2     45.4     0     200.9      9.8     838.6     41.4       338         32    pass
+dgf_lsu_sq                   43,851    54,952       0     46.8     0     131.9      9.7     807.3     72.4       281         66    pass
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  =========  ======
 
 dgf_issue_ports has no clock, so its proof job names none.
@@ -268,19 +273,12 @@ layout, and 35,944 with the ports on the virtual clock. Its worst setup path at 
 366.8 ps before the split) runs from the ``macro.op`` input to the
 ``macro.ready`` output.
 
-dgf_decode gains 8,304 cells in layout, of which 5,560 are hold buffers,
-against 16,517 on the RTL before the start marks with the ports on the
-virtual clock. Its worst setup path at WC (253.3 ps, against 56.9 ps in
-that run) runs from the D2 register of the slots (``d2_slots``) to the
-output register ``out_offset``.
+dgf_decode gains 9,370 cells in layout. Its RTL has the skid place between
+D1 and D2, so no path from rename reaches D1 or the fetch buffer.
 
-dgf_intex gains 7,445 cells in layout, of which 3,547 are hold buffers. Its
-worst setup path at WC (296.8 ps) runs from the ``wb_fp1_int.valid`` input
-to the write-back register ``wb_data_q``. The synthesis of the same run,
-with ideal clocks and wires estimated by fan-out before any repair, put its
-worst slack at -50.5 ps, in the divider's iteration (``u_div.sum_q``). This
-RTL applies the divider's signs in its correction cycle, and was laid out
-with four threads on a machine shared with other layout and synthesis runs.
+dgf_intex gains 7,195 cells in layout. Its RTL has the mended digit table
+that it shares with the FP divider. Its synthesis put the worst slack at
+-51.6 ps, at the divider's result register (``u_div.result_q``).
 
 dgf_rob was laid out again on the RTL that ships, in which a CSR write keeps
 the bus errors of its window and a counter set or cleared keeps the counts
@@ -290,11 +288,10 @@ with other layout, synthesis and simulation runs. It gains 15,228 cells in
 layout; its hold buffers and worst path were not read from that run. Its
 synthesis met the clock by 12.9 ps.
 
-dgf_fpu gains 4,267 cells in layout, of which 2,228 are hold buffers. Its
-worst setup path at WC (208.8 ps) runs inside the FP divider, from
-``u_fp1.u_div.a_q`` to ``u_fp1.u_div.exp_q``. Its synthesis put the worst
-slack at -110.1 ps, from fp1's add stage (``u_fp1.add_q``) into the
-rounding register ``u_fp1.rnd_q``.
+dgf_fpu gains 4,443 cells in layout. Its RTL has the FP divider's digits
+in one-hot copies, copies of the square-root mode and the mended digit
+table. Its synthesis put the worst slack at -94.8 ps, in the FMA's last
+stage (``u_fma.s5_q``).
 
 The routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_l2, dgf_rename
 and dgf_dcache from their last runs are proved equal to their RTL by ``make

@@ -765,6 +765,73 @@ resets to 0, holds MTIP pending in ``mip``.
        ``csrrw`` on ``mip`` read SEIP as the input ORed with the software
        bit, and once the input drops SEIP reads only what software wrote.
 
+Hand-over, dividers and load flows
+----------------------------------
+
+These tests cover decode's skid place, the dividers' digit table and the
+load queue and load issue queue under load. The hand-over programs read the
+slot events of the CSR chapter over the difference of a long and a short
+run of one loop, which cancels the edges of the windows, and run on the
+core only, because Spike's programmable counters count nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``core_handover_stall``
+     - Groups of a ``divu``, ALU ops and FP ops, so that the MUL-DIV queue
+       blocks dispatch for most cycles. Over 128 extra divides the filled
+       slots must equal the macro-ops run (1,024, within 16 slots of edge),
+       the slots that decode left empty or held for a branch record must
+       stay within one group a trip and 16 slots, and the cycles must be at
+       least the divider's latency times the divides. A decode that lost a
+       group after each stall would leave about 512 empty slots.
+   * - ``core_handover_alu``
+     - A loop of 256 independent ALU ops at the bound of the three ALU
+       pipes. Over 20 extra trips the filled slots must be 5,120, the empty
+       and record-wait slots within 96, and the cycles between 1,702 and
+       1,744.
+   * - ``fpu_div``, ``fpu_div_kill``
+     - About 64,000 divide and square-root vectors in both formats and all
+       rounding modes against SoftFloat: exact results, one unit off
+       exact, near midpoints, subnormal operands and results, underflow,
+       overflow, specials, every 5-bit leading pattern of divisor and
+       radicand, runs of extreme digits and random operands, issued back to
+       back. ``fpu_div_kill`` also kills the divide in flight by a flush or
+       a mispredict of its own branch tag and checks that the next divide
+       starts.
+   * - ``intex`` (divide vectors)
+     - 30,016 integer divides and remainders, signed and unsigned, 32- and
+       64-bit, with divisors at both edges of every digit-table interval
+       and quotients made of runs of one digit, against Python integer
+       arithmetic with RISC-V's rules for division by zero and overflow.
+   * - ``core_lsu_forward_lq_full``
+     - 135 forwarding cases of every store and load size and overlap, with
+       store data ready, behind divides or behind a slow head load, while
+       36 to 47 warm loads hold the load queue at 41 or more of 48 entries.
+   * - ``core_lsu_forward_miss_chain``
+     - A pointer chain stored and walked at once, so that each address comes
+       from forwarded data, beside cold-line misses, and a load that takes
+       one byte from a store and the rest from a missing line.
+   * - ``core_lsu_fill_error_forward``
+     - Two failed load fills among older loads that forward from stores
+       with late data and younger loads and stores that the fault flushes.
+       The fault must be precise, no younger store may land, ``mbuserr``
+       must stay 0 and the lines must fill again afterwards.
+   * - ``core_lsu_fill_error_sweep``
+     - Eight failed fills, with the older forwarding loads waiting on 0 to
+       7 chained divides, so that their data arrives at a different time
+       around the error in each case. Every failing load must trap.
+   * - ``core_lsu_issue_queue_flow``
+     - 24 loads wait on one late base register, so the LD issue queue fills
+       and dispatch stalls, then issue one a cycle while dispatch refills
+       the queue, with forwarded, late and cached bytes.
+   * - ``core_lsu_split_buffer_flow``
+     - The same with 12 split loads against the four split buffers, with
+       line crossings, cold lines and a store with late data.
+
 Netlist checks
 --------------
 
