@@ -81,25 +81,25 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 226 declared. On the RTL that ships, every unit test, core_counter_keep and core_csr_zero_forms passed; core_mbuserr_window_second, core_mbuserr_double_race and the other mbuserr, counter and CSR zero-idiom programs passed on the RTL with the CSR-window mends before the ROB, divider and load-queue timing changes, and each of those changes passed the samples of core programs run with it; a whole `make test` on that RTL did not finish, on a machine loaded far beyond its cores, where core programs met the 600 s wall-clock limit. The last whole run, on the RTL before this release, passed 221 of 224; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 236 declared. A whole `make test` on the RTL that ships passed 232; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_lsu_fill_error_sweep), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.11 (sort 0.65, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.22, matmul 2.68, sieve 1.88), from the warm pass of each kernel in `make measure` | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 12.8 over 1,067 mispredicts, and 12.1 over the 164 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
 | Straight-line code mixing ALU, load, store and FP macro-ops (straight_mix) | 3.96 macro-ops a cycle (10,284 in 2,599 cycles); the loop's closing branch takes the rest | 4 | `make measure` |
 | Straight-line ALU-only code (straight_line) | 2.97 macro-ops a cycle | at most 3, the bound of the three ALU pipes | `make measure` |
-| Loop of one fetch block, and matmul's inner loop | 1.34 cycles a round for the loop inside one block of straddle_loop, and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles). On the core the one-block loop takes 1,008 cycles for 1,000 rounds in core_ubtb_loop_rate and 993 in core_ubtb_loop_counts, and the loop of two blocks 2,001 for 1,000 rounds, each the difference of a long and a short run. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate, core_ubtb_loop_counts) |
-| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.34 with the branch inside one block | none stated | `make measure` |
+| Loop of one fetch block, and matmul's inner loop | 1.36 cycles a round for the loop inside one block of straddle_loop, and 2.75 for matmul's warm pass over its 8,000 inner rounds (21,984 cycles). On the core the one-block loop takes 1,008 cycles for 1,000 rounds in core_ubtb_loop_rate and 993 in core_ubtb_loop_counts, and the loop of two blocks 2,001 for 1,000 rounds, each the difference of a long and a short run. The fetch unit's own testbench launches a block a cycle for loops of one and of two blocks | 1 and 2 cycles a round | `make measure` (straddle_loop, matmul), `make test` (fetch, core_ubtb_loop_rate, core_ubtb_loop_counts) |
+| Loop whose taken branch straddles two fetch blocks (straddle_loop) | 2.17 cycles a round, against 1.36 with the branch inside one block | none stated | `make measure` |
 | Indirect-target and return-stack hits | 72.2% of jalr targets that are not returns (interp), 96.9% of returns (calls) | none stated | `make measure` |
-| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.1% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache | none stated | `make measure` |
+| L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.2% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 497,506 (156 macros), 2,494 under the limit, within the spread of runs on nearly equal RTL (known issues) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -498.4 ps with ideal wires, against -261.6 ps on the RTL before this release's CSR-window mends and timing changes (known issues) | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 497,522 (156 macros), 2,478 under the limit (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -278.9 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.5% (every unit at 90% or more, dgf_rob's branches at 90.7%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner: dgf_decode with the fetch buffer's start marks and the fusion fit test, dgf_fpu with the FP rounding and FP add timing changes, dgf_l2 (256 sets), split into modules and with its registered bank port, and dgf_rename and dgf_dcache, each split into modules (dgf_dcache before its miss registers took their fields from every lookup), pass on this tree's RTL with every net routed, no DRC violation and no negative slack (worst setup slack at WC 253.3, 208.8, 698.2, 166.1 and 514.9 ps, worst hold slack at BC 8.5, 9.3, 10.2, 7.0 and 9.3 ps), and so do dgf_mmu, dgf_icache and dgf_dispatch. dgf_fetch, dgf_rob and dgf_intex pass on the RTL that ships (worst setup slack at WC 219.2, 394.0 and 296.8 ps, worst hold slack at BC 8.0, 9.0 and 8.4 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks. Of the parts of dgf_issue and dgf_lsu, dgf_lsu_load and dgf_lsu_lq pass on the RTL that ships (worst setup slack at WC 159.2 and 203.9 ps, worst hold slack at BC 9.5 and 9.5 ps), dgf_lsu_sq was not laid out again on the RTL that ships, whose forwarding it holds (its last layout, on the RTL before, passed with WC 127.9 ps and BC 9.2 ps), and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL (worst setup slack at WC 179.2 to 1226.1 ps, worst hold slack at BC 6.7 to 11.1 ps), each with every net routed, no DRC violation and no negative slack. With the same port timing on older RTL, dgf_lsu_storeset fails with 510 router DRC violations. The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the synthesized netlists of all 14 units, dgf_fetch's, dgf_lsu's, dgf_rob's and dgf_intex's on the RTL that ships, dgf_fpu's and dgf_decode's after this tree's timing changes, dgf_l2's after its split and registered bank port, and the others on older RTL; the routed netlists of dgf_fetch, dgf_rob, dgf_intex, dgf_lsu_load and dgf_lsu_lq on the RTL that ships, of dgf_lsu_sq on the RTL before its forwarding change, of dgf_decode, dgf_fpu, dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache and dgf_dispatch on this tree's RTL (dgf_dcache before its miss registers took their fields from every lookup, dgf_decode after the start marks and the fusion fit test, dgf_fpu after the FP rounding and FP add timing changes, the next three after their splits), and of the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>), dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb on this tree's RTL; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner, each of these passes with every net routed, no DRC violation and no negative slack. On the RTL that ships: dgf_decode, dgf_intex, dgf_fpu, dgf_fetch and dgf_rob (worst setup slack at WC 274.0, 277.5, 221.9, 219.2 and 394.0 ps, worst hold slack at BC 8.6, 7.8, 9.4, 8.0 and 9.0 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks; the parts dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq (131.2, 200.9 and 131.9 ps; 9.5, 9.8 and 9.7 ps); and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>; 224.6 to 665.8 ps; 8.3 to 10.2 ps). On RTL that is unchanged in the design that ships: dgf_l2 (256 sets), dgf_rename, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb, and dgf_dcache on its RTL before its miss registers took their fields from every lookup. dgf_lsu_storeset fails with 510 router DRC violations (older RTL). The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_fetch, dgf_rob, dgf_lsu_load, dgf_lsu_lq, dgf_lsu_sq and the eight issue queues on the RTL that ships, and of dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb from the layouts named in the row above; the synthesized netlists of all 14 units, on older RTL for the units that this release changed (dgf_decode, dgf_intex, dgf_fpu, dgf_lsu and dgf_issue), whose routed netlists are proved instead; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -110,14 +110,14 @@ Each kernel's measured window, as a share of four slots a cycle (`make measure`,
 
 | Kernel | Cycles | IPC | Filled | Squashed | Empty after redirect | Empty | ROB | Other blocked classes | Mispredicts a thousand instructions |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| sort | 54,939 | 0.65 | 37.3% | 21.0% | 33.6% | 24.0% | 0.0% | 5.1% (ST 4.4%, LD 0.6%, ALU-BR 0.1%) | 84.1 |
+| sort | 54,921 | 0.65 | 37.3% | 21.0% | 33.6% | 24.0% | 0.0% | 5.1% (ST 4.4%, LD 0.6%, ALU-BR 0.1%) | 84.1 |
 | crc32 | 16,433 | 1.12 | 28.2% | 0.1% | 0.3% | 9.4% | 0.0% | 62.2% (ALU0 52.7%, ALU1 9.2%, ALU-BR 0.2%, ST 0.1%) | 0.3 |
 | matmul | 21,984 | 2.68 | 75.7% | 8.7% | 11.8% | 12.3% | 0.0% | 0.2% (LD 0.1%) | 7.2 |
 | list | 22,990 | 1.22 | 30.7% | 0.2% | 0.2% | 4.4% | 0.0% | 64.7% (LD 61.5%, ALU0 3.2%, ALU-BR 0.1%) | 0.2 |
-| strsearch | 48,513 | 1.03 | 45.7% | 20.0% | 13.3% | 15.8% | 0.0% | 25.2% (ALU-BR 9.8%, LD 8.9%, ALU0 4.2%, SQ 1.4%, ALU1 0.9%) | 18.4 |
-| hash | 89,323 | 0.84 | 45.2% | 24.3% | 21.4% | 27.5% | 0.0% | 5.9% (ALU-BR 3.6%, SQ 1.6%, ST 0.3%, ALU0 0.3%, ALU1 0.1%) | 38.9 |
-| sieve | 25,881 | 1.88 | 47.9% | 0.9% | 1.4% | 37.7% | 0.0% | 13.0% (SQ 12.9%, branch records 0.1%) | 1.1 |
-| fsm | 49,257 | 1.00 | 43.3% | 18.6% | 22.6% | 24.5% | 0.0% | 9.6% (ST 9.3%, ALU-BR 0.3%) | 33.3 |
+| strsearch | 48,360 | 1.03 | 45.7% | 19.8% | 12.8% | 16.2% | 0.0% | 25.3% (ALU-BR 10.0%, LD 9.0%, ALU0 4.0%, SQ 1.4%, ALU1 0.9%) | 18.4 |
+| hash | 89,340 | 0.84 | 45.2% | 24.3% | 21.4% | 27.5% | 0.0% | 5.9% (ALU-BR 3.6%, SQ 1.6%, ST 0.3%, ALU0 0.3%, ALU1 0.1%) | 38.9 |
+| sieve | 25,881 | 1.88 | 47.9% | 0.9% | 1.4% | 39.2% | 0.0% | 11.3% (SQ 11.2%, branch records 0.1%) | 1.2 |
+| fsm | 49,291 | 1.00 | 43.3% | 18.7% | 22.6% | 24.5% | 0.0% | 9.6% (ST 9.3%, ALU-BR 0.3%) | 33.3 |
 
 A group that finds both ALU twins full is counted against ALU0, the first queue checked. No kernel lost a slot to the ROB, the LQ or checkpoints, and only matmul lost any to free registers (14 slots). The known issues give the cause of each kernel's largest loss.
 
@@ -129,32 +129,32 @@ Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its
 |---|---:|---:|---:|---:|
 | dgf_fetch | 29,522 | 20 | 30,000 | 23.7 |
 | dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
-| dgf_decode | 22,112 | 0 | 22,000 | 26.8 |
+| dgf_decode | 23,229 | 0 | 22,000 | 48.9 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
-| dgf_issue (queues and register files) | 159,044 | 0 | 140,000 | -28.8 |
-| dgf_intex | 36,801 | 0 | 40,000 | -50.5 |
-| dgf_fpu | 29,568 | 0 | 45,000 | -110.1 |
-| dgf_lsu | 96,320 | 6 | 45,000 | 3.2 |
+| dgf_issue (queues and register files) | 159,313 | 0 | 140,000 | 160.8 |
+| dgf_intex | 36,780 | 0 | 40,000 | -51.6 |
+| dgf_fpu | 29,695 | 0 | 45,000 | -94.8 |
+| dgf_lsu | 96,951 | 6 | 45,000 | 32.9 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
 | dgf_mmu | 24,985 | 12 | 25,000 | 23.9 |
 | dgf_l2 | 18,853 | 70 | 15,000 | 97.7 |
 | dgf_rob | 31,600 | 12 | 40,000 | 12.9 |
 
-The ten worst failing path groups of the whole core in its last run, on the RTL that ships, by the register at the end point (`make synth`, whole core, ideal wires):
+The ten worst failing path groups of the whole core on the RTL that ships, by the register at the end point, with the start point of the worst path of each (`make synth`, whole core, ideal wires):
 
-| End-point register | Worst slack (ps) | End points |
-|---|---:|---:|
-| `u_decode.u_align.buffer_flags` | -498.4 | 107 |
-| `u_fpu.u_fp1.u_div.sum_q` | -460.8 | 60 |
-| `u_decode.u_align.buffer_present` | -451.7 | 3 |
-| `u_fpu.u_fp1.u_div.carry_q` | -401.1 | 58 |
-| `u_decode.d2_packet_pc` | -340.8 | 63 |
-| `u_decode.d2_packet_target` | -340.8 | 94 |
-| `u_lsu.u_lq.bus_error` | -308.3 | 48 |
-| `u_lsu.u_lq.state` | -300.2 | 107 |
-| `u_decode.u_align.head` | -238.5 | 2 |
-| `u_issue.g_queue.u_queue.free` | -228.7 | 3 |
+| End-point register | Worst slack (ps) | End points | Start point |
+|---|---:|---:|---|
+| `u_rob.u_array.event_q` | -278.9 | 79 | `u_lsu.u_sta.sa2` |
+| `u_intex.u_div.sum_q` | -244.3 | 68 | `u_intex.u_div.carry_q` |
+| `u_issue.g_queue.u_queue.src_q` | -217.1 | 459 | `u_lsu.u_load.forward_below` |
+| `u_intex.u_div.carry_q` | -210.8 | 61 | `u_intex.u_div.carry_q` |
+| `u_decode.d2_slots` | -194.1 | 53 | `u_decode.u_align.buffer_flags` |
+| `u_decode.out_ops` | -190.5 | 477 | `u_decode.d2_slots` |
+| `u_rob.u_array.done_first` | -188.4 | 160 | `u_lsu.u_sta.sa2` |
+| `u_intex.u_div.result_q` | -180.3 | 64 | `u_intex.u_div.remainder_q` |
+| `u_decode.out_call` | -180.1 | 2 | `u_decode.d2_slots` |
+| `u_decode.out_return` | -174.3 | 2 | `u_decode.d2_slots` |
 
 ## Known issues
 
@@ -169,13 +169,13 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
   - list (1.22): 61.5% blocked on the LD queue, behind the single load pipe. That oldest-first select gives the pipe to each node's value load before its next-pointer load is inferred, not counted.
   - sieve (1.88): 37.7% empty, then 12.9% blocked on a full SQ in its store loop. The empty slots come from decode having nothing to send while its loop of one fetch block runs (inferred, not counted).
   - matmul (2.68): 12.3% empty, 11.8% empty after a redirect and 8.7% squashed, at 7.2 mispredicts a thousand instructions. It no longer waits for branch records (0.0%, against 36.9% before the merge).
-- A loop of one fetch block takes 1.34 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. The one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, whose count differs between runs and with where the code lies: the difference of a long and a short run of 1,000 rounds is 1,008 cycles in core_ubtb_loop_rate, within its range of 1,000 to 1,016, and 993 for the same loop after the same warm-up in core_ubtb_loop_counts, which does not check it. The loop of two blocks takes 2,001 cycles for 1,000 rounds in core_ubtb_loop_counts, within its range of 2,000 to 2,016. matmul loses the rest to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions). core_ubtb_disagree fails its CHECK 14 on its ring of 24 single-jump blocks, 508 cycles for 480 blocks against at most 504, where the long run sees 15 more overrides by P2 than the short one. core_ubtb_false_taken fails its CHECK 17: once its branch is no longer taken, the long run of its loop sees 20 fewer overrides by P2 than the short one, against at most 16 either way, while its checks 15, 16 and 18 pass (the loop runs as fast as a fresh copy of it). Both tests are listed in `dv/known_failures.txt`, each for that check alone.
-- straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.34), because the micro-BTB holds no straddling branch (`make measure`).
+- A loop of one fetch block takes 1.36 cycles a round on the core against one (`make measure`, straddle_loop), and matmul's inner loop 2.75 against its load-pipe bound of two (`make measure`). This is the second attempt at these figures. The one-block loop launches a block a cycle once it is going, and the rest is the direction mispredicts of each run's first rounds, whose count differs between runs and with where the code lies: the difference of a long and a short run of 1,000 rounds is 1,008 cycles in core_ubtb_loop_rate, within its range of 1,000 to 1,016, and 993 for the same loop after the same warm-up in core_ubtb_loop_counts, which does not check it. The loop of two blocks takes 2,001 cycles for 1,000 rounds in core_ubtb_loop_counts, within its range of 2,000 to 2,016. matmul loses the rest to the exit of its inner loop, which mispredicts every 20 rounds (7.2 mispredicts a thousand instructions). core_ubtb_disagree fails its CHECK 14 on its ring of 24 single-jump blocks, 508 cycles for 480 blocks against at most 504, where the long run sees 15 more overrides by P2 than the short one. core_ubtb_false_taken fails its CHECK 17: once its branch is no longer taken, the long run of its loop sees 20 fewer overrides by P2 than the short one, against at most 16 either way, while its checks 15, 16 and 18 pass (the loop runs as fast as a fresh copy of it). Both tests are listed in `dv/known_failures.txt`, each for that check alone.
+- straddle_loop's loop closed by a straddling branch (2.17 cycles a round) is slower than the same loop inside one block (1.36), because the micro-BTB holds no straddling branch (`make measure`).
+- The loop inside one fetch block of straddle_loop takes 1.36 cycles a round in `make measure` (545 cycles for 400 rounds), against 1.34 on the RTL before the skid place in decode, while the whole program runs 120 cycles faster (5,570 against 5,690). The loss is not a cost of each round. The skid place moves fetch's training reads by one cycle at the loop's entry, a training read is then lost to a mispredict kill, and one more untrained record stays in the 32-entry branch-record queue. About 190 cycles later the queue fills for 10 cycles and decode passes one round every two cycles, after which both run at one round a cycle. This is a cycle figure made worse, listed with its cause in fetch's training arbitration and the record queue's full test.
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 497,506 cells in the last run of `make synth`, 2,494 under the limit of 500,000, but whole-core runs on RTL that differs by a few cells differ by several thousand cells: runs on this release's CSR-window mends with and without the ROB, divider and load-queue timing changes gave 497,506 to 510,109 cells (table in the next item). Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,320 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 498.4 ps in the last run, on the RTL that ships, against 305.8 ps two releases ago and 261.6 ps on the RTL before this release. This is a miss made worse, listed after the fourth round of timing work on the whole core. It is led by decode's align buffer from rename's output valid (-498.4 ps), the FP divider's iteration (-460.8) and decode's D2 packet (-340.8), table above, in units that this release did not change. The figure is one result of a chaotic process, not a margin. Synthesis leaves the nets that drive many register pins for layout to buffer (552 of them in the core) and counts them as built, so by its own layout estimate it meets the clock (with 65 to 87 ps to spare in each run below) and trades drive strength for area, while `make synth` times the netlist as written. Any logic change reshuffles which of those nets lead; the same RTL always gives the same figure. The runs of this release, each a whole-core `make synth`: the mbuserr and counter mends alone, with the counters' catch-up made in the write's cycle, 498,671 cells and -310.8 ps; the same with the catch-up in the next cycle, as shipped, 499,197 and -388.8; with the divider's sign step (and its guessed second digits kept as nets) and the ROB's commit and counter timing changes, 502,115 and -320.2; with the load-queue changes as well, 500,486 and -525.1; the mends, the divider and the load queue without the ROB's timing changes, 510,109 and -289.8 (dgf_rob alone then misses by 65.3 ps); the RTL that ships, 497,506 and -498.4; the same with the divider run on a negated dividend, 498,576 and -377.1; and, on the RTL before this release, the divider's sign step alone, 499,353 and -296.9. No run met both -305.8 ps and 500,000 cells with every unit alone at its stated figure. Alone, dgf_intex misses by 50.5 ps (the divider's iteration, against 109.5 before its sign step), dgf_fpu by 110.1 ps (fp1's rounding register and the FP divider's result) and dgf_issue by 28.8 ps (the queues' source state); dgf_lsu meets the clock (+3.2 ps, against -42.9 before its replay pick and forwarding changes) and so does dgf_rob (+12.9 ps). One radix-4 step a cycle in both dividers met the clock in dgf_intex alone (+44.8 ps), at 40 cycles for a 64-bit divide against 22, but was not kept, because the requirements ask for radix-16 dividers. Each unit that `make pnr` passes meets the clock at both corners after layout.
-- `make measure` was not run again on the RTL that ships: its figures in the table above (IPC, load-to-use, mispredict, straight-line, loop, straddle, indirect-target, TLB and streaming rows) and the slot table come from its last run, on the RTL before this release's CSR-window mends and its ROB, divider and load-queue timing changes. Those changes are meant to leave the cycle behaviour of these programs as it was, which no run has checked.
+- The core is 497,522 cells after `make synth`, 2,478 under the limit of 500,000, and whole-core runs on RTL that differs by a few hundred cells differ by up to about 3,000 cells. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,951 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 278.9 ps, led by the ROB's event and done arrays from the store-address pipe (`u_lsu.u_sta.sa2`), the integer divider's iteration and result, the issue queues' source state from the load pipe's forwarding result, and decode's D2 stage into its output register (table above). No path from rename into decode fails: a skid place between D1 and D2 ends the ready chain that led before. Synthesis leaves the nets that drive many register pins for layout to buffer and counts them as built, while `make synth` times the netlist as written, so the figure moves by up to about 250 ps with changes away from the leading paths; the same RTL always gives the same figure. Alone, dgf_intex misses by 51.6 ps with the mended digit table (the divider's result register, through its correction adders; 50.5 ps before the mend) and dgf_fpu by 94.8 ps (the FMA's last stage); the other units meet the clock. A change of the integer divider's correction step met the clock in dgf_intex alone (+26.0 ps) but put the whole core at 500,894 cells and -467.9 ps, so it is not in the design. Each unit that `make pnr` passes meets the clock at both corners after layout.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
@@ -187,6 +187,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
 - dgf_dcache, dgf_rename, dgf_l2, dgf_lsu and its store queue were split into modules. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 70 are logic; the longest part of dgf_l2, rtl/l2/dgf_l2_pipe.sv, has 582 lines.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
+- core_lsu_fill_error_sweep fails its case 6: a load whose line fill is answered with an error retires with data instead of taking the access fault that the interface chapter requires. The L2 reads the failed line again from another MSHR about 100 cycles after the first read, when older forwarding loads wait on chained divides, and the load takes the data of that second read. The test is listed in `dv/known_failures.txt` for that check alone; the cause inside the core has not been traced.
+- In core_lsu_forward_lq_full, about 90 forwarding cases wait for late store data, but event 17 (loads held for store data) counts 7. Either those loads wait in a stage that the event does not count, or the event undercounts; this has not been traced in the RTL.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
 - `make pnr` fails on dgf_lsu_storeset with 510 router DRC violations at the pins of its fakeregfile_128x64 macros, with a 10 um halo (older RTL). dgf_fetch failed the same way until its macros were moved after placement so that their pin columns lie midway between M5 tracks; that move is applied to dgf_fetch alone. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,352 to 47,752), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
