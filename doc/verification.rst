@@ -768,11 +768,12 @@ resets to 0, holds MTIP pending in ``mip``.
 Hand-over, dividers and load flows
 ----------------------------------
 
-These tests cover decode's skid place, the dividers' digit table and the
-load queue and load issue queue under load. The hand-over programs read the
-slot events of the CSR chapter over the difference of a long and a short
-run of one loop, which cancels the edges of the windows, and run on the
-core only, because Spike's programmable counters count nothing.
+These tests cover decode's skid place, the dividers' digit table, the load
+queue and load issue queue under load, and the D-cache's record of which
+MSHRs hold prefetches. The hand-over programs read the slot events of the
+CSR chapter over the difference of a long and a short run of one loop,
+which cancels the edges of the windows, and run on the core only, because
+Spike's programmable counters count nothing.
 
 .. list-table::
    :header-rows: 1
@@ -831,6 +832,14 @@ core only, because Spike's programmable counters count nothing.
    * - ``core_lsu_split_buffer_flow``
      - The same with 12 split loads against the four split buffers, with
        line crossings, cold lines and a store with late data.
+   * - ``core_prefetch_mark``
+     - A chain of dependent loads reads every line of four cold pages in
+       order, one line at a time. Every near prefetch (event 21) must be
+       used exactly once, as a first demand hit or a joined demand miss
+       (events 23 and 24). At least two epochs must pass before the last
+       page, and that page must still send far prefetches (event 22). Ten
+       demand misses to untouched pages and sets then take every MSHR, and
+       events 21 to 24 must not count.
 
 Netlist checks
 --------------

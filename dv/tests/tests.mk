@@ -98,6 +98,8 @@ TESTS_CORE_ONLY += irq_side_effect_sweep
 TESTS_CORE_ONLY += irq_after_csr_write
 # decode's hand-over, measured with the slot events
 TESTS_CORE_ONLY += handover_stall handover_alu
+# near and far prefetch events
+TESTS_CORE_ONLY += prefetch_mark
 
 TESTS_ALL := $(KERNELS) $(DIRECTED) $(RANDOM_TESTS)
 TESTS_SPIKE := $(filter-out $(TESTS_CORE_ONLY),$(TESTS_ALL))
