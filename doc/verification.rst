@@ -93,9 +93,10 @@ Other checks
        ``formal/README.rst``. Each property is also a concurrent assertion
        run in the unit's testbench.
    * - ``make mutants``
-     - 30 one-line faults drawn once across the units
-       (``dv/mutants/table.tsv``), each applied to a copy of the tree and
-       run against the test named in its row. Survivors and their reasons
+     - 31 one-line faults (``dv/mutants/table.tsv``), 30 drawn once
+       across the units and one in the D-cache's prefetch mark at MSHR
+       allocation, each applied to a copy of the tree and run against the
+       test named in its row. Survivors and their reasons
        are in ``dv/mutants/waivers.txt``.
    * - ``make model``
      - The Murphi models of the cache messages, the LSU pipeline,

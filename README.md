@@ -81,7 +81,7 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 236 declared. A whole `make test` on the RTL that ships passed 232; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_lsu_fill_error_sweep), each excused only for the failure line that its entry names | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 237 declared. A whole `make test` on the RTL that ships passed 233; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_lsu_fill_error_sweep), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.11 (sort 0.65, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.22, matmul 2.68, sieve 1.88), from the warm pass of each kernel in `make measure` | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 12.8 over 1,067 mispredicts, and 12.1 over the 164 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
@@ -96,7 +96,7 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 | Core cells after synthesis, SRAM macros excluded | 497,522 (156 macros), 2,478 under the limit (known issues) | under 500,000 | `make synth` |
 | Worst setup slack of the core at the slow corner | -278.9 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
-| Deliberate test bugs (30 one-line faults) | 29 of 30 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
+| Deliberate test bugs (31 one-line faults) | 30 of 31 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.3%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
 | Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner, each of these passes with every net routed, no DRC violation and no negative slack. On the RTL that ships: dgf_decode, dgf_intex, dgf_fpu, dgf_fetch and dgf_rob (worst setup slack at WC 274.0, 277.5, 221.9, 219.2 and 394.0 ps, worst hold slack at BC 8.6, 7.8, 9.4, 8.0 and 9.0 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks; the parts dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq (131.2, 200.9 and 131.9 ps; 9.5, 9.8 and 9.7 ps); and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>; 224.6 to 665.8 ps; 8.3 to 10.2 ps). On RTL that is unchanged in the design that ships: dgf_l2 (256 sets), dgf_rename, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb, and dgf_dcache on its RTL before its miss registers took their fields from every lookup. dgf_lsu_storeset fails with 510 router DRC violations (older RTL). The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
 | Equivalence of netlists with the RTL | the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_fetch, dgf_rob, dgf_lsu_load, dgf_lsu_lq, dgf_lsu_sq and the eight issue queues on the RTL that ships, and of dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb from the layouts named in the row above; the synthesized netlists of all 14 units, on older RTL for the units that this release changed (dgf_decode, dgf_intex, dgf_fpu, dgf_lsu and dgf_issue), whose routed netlists are proved instead; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
