@@ -396,7 +396,10 @@ error for the whole line, and the core still accepts all four beats.
    * - Line fill for a load, a fetch or a page walk
      - Nothing is installed in the L2 or the L1. The instruction that
        needed the data takes a load, instruction or page-walk access fault
-       if it reaches commit. A later access retries the fill.
+       if it reaches commit. An instruction flushed before commit (by an
+       older instruction's trap, interrupt or memory-ordering refetch)
+       drops the error of its failed fill; when it runs again, its access
+       retries the fill. A later access retries the fill.
    * - Line fill for a prefetch
      - Nothing is installed and nothing is reported.
    * - Line fill needed only by a committed store

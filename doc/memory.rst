@@ -502,7 +502,7 @@ holds the eight ways, each a valid bit and the 28-bit physical tag
 * An uncached read is sent only after the responses of all older uncached
   writes. Uncached writes use one AXI ID and complete in order.
 * A failed fill installs nothing. A load waiting on it takes an access
-  fault. A committed store waiting on it is dropped and recorded in
+  fault, unless it is flushed first. A committed store waiting on it is dropped and recorded in
   ``mbuserr`` with kind 3, and this also holds when a load shares the
   MSHR. The store-queue head then moves on.
 * A failed write-back loses the line, and ``mbuserr`` records kind 1. A

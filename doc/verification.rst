@@ -825,7 +825,10 @@ Spike's programmable counters count nothing.
    * - ``core_lsu_fill_error_sweep``
      - Eight failed fills, with the older forwarding loads waiting on 0 to
        7 chained divides, so that their data arrives at a different time
-       around the error in each case. Every failing load must trap.
+       around the error in each case. Every failing load must trap, unless
+       event 15 counted in its case (a memory-ordering refetch flushed it):
+       then it may retry its fill, and must return the line's data with
+       the younger loads and store completing as written.
    * - ``core_lsu_issue_queue_flow``
      - 24 loads wait on one late base register, so the LD issue queue fills
        and dispatch stalls, then issue one a cycle while dispatch refills

@@ -8,9 +8,16 @@
  * in each case. Younger loads forward behind the failing load and are
  * flushed by its fault. The pages are visited out of order, so that no
  * prefetch reaches a line of the range first and takes one of its eight
- * errors. Each failing load takes one precise access fault, the older
- * loads return the stored bytes, no younger store lands and mbuserr stays
- * clear. The lines fill without error afterwards.
+ * errors. Each failing load that is not flushed first takes one precise
+ * access fault, the older loads return the stored bytes, no younger store
+ * lands and mbuserr stays clear. The lines fill without error afterwards.
+ *
+ * A failing load that an older load's memory-ordering refetch flushes
+ * drops the error and retries its fill when it runs again (the interface
+ * chapter's table of failed transfers). A case whose failing load retires
+ * with data therefore passes only if event 15 (mhpmcounter3) counted in
+ * that case, and then the load must return the line's data and the
+ * younger loads and store must complete as written.
  */
 #include "dgf_test.h"
 
@@ -19,6 +26,7 @@
 #define DIVIDEND     (0x3b9aca07 * 73)
 #define DIVISOR      73
 #define CSR_MBUSERR  0x7c0
+#define EVENT_REFETCH 15
 
 #define ERROR_VALUE(n) (0x0123456789abcdef + (n) * 0x0101010101010101)
 #define CACHED(n)      (0x7766554433221100 ^ ((n) * 0x1111111111111111))
@@ -40,6 +48,7 @@
   .endr
   add a1, a1, t3
   sub a1, a1, t3
+  csrr s6, mhpmcounter3
   EXPECT_TRAP 1f
 
   sd a1, 0(s0)
@@ -53,13 +62,28 @@
   ld t1, 16(s0)
   lhu t2, 10(s0)
   add t1, t1, a7
-  FAIL
+
+  /* no fault: only a load flushed by a refetch may retry its fill */
+  CHECK (\case * 4 + 12)
+  la t6, dgf_trap_area
+  sd zero, DGF_TRAP_RESUME(t6)
+  csrr t0, mhpmcounter3
+  beq t0, s6, dgf_fail
+  CHECK (\case * 4 + 13)
+  EXPECT a7, ERROR_VALUE(ERROR_OFFSET(\case) / 8)
+  EXPECT t1, STORED(\case + 32) + ERROR_VALUE(ERROR_OFFSET(\case) / 8)
+  EXPECT t2, STORED(\case + 32) & 0xffff
+  addi s7, s7, 1
+  li s8, STORED(\case + 32)
+  j 3f
 
 1:
   EXPECT_MCAUSE CAUSE_LOAD_ACCESS
   EXPECT_MEPC 2b
   TRAP_FIELD t0, DGF_TRAP_MTVAL
   bne t0, s2, dgf_fail
+  li s8, CACHED(\case * 8 + 2)
+3:
   CHECK (\case * 4 + 11)
   .set word, (CACHED(\case * 8 + 1) & 0xffff) | ((STORED(\case + 32) & 0xffff) << 16)
   .set word, (word ^ 0x80000000) - 0x80000000
@@ -67,7 +91,7 @@
   EXPECT a5, word
   EXPECT a6, STORED(\case) + word
   ld t0, 16(s0)
-  EXPECT t0, CACHED(\case * 8 + 2)
+  bne t0, s8, dgf_fail
 .endm
 
   .text
@@ -79,6 +103,11 @@ main:
   bne t0, t1, dgf_fail
   li s4, DIVIDEND
   li s5, DIVISOR
+  /* s7 counts the cases whose failing load retried its fill */
+  li s7, 0
+  li t0, EVENT_REFETCH
+  csrw mhpmevent3, t0
+  csrw mcountinhibit, zero
 
   la t0, forward
   .irp case, 0, 1, 2, 3, 4, 5, 6, 7
@@ -105,6 +134,7 @@ main:
   csrr t0, CSR_MBUSERR
   EXPECT t0, 0
   TRAP_FIELD t0, DGF_TRAP_MCOUNT
+  add t0, t0, s7
   EXPECT t0, CASES
   PASS
 

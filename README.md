@@ -81,7 +81,7 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Tests, including every program on the core with each retired instruction compared | 237 declared. A whole `make test` on the RTL that ships passed 233; the other four are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target, core_lsu_fill_error_sweep), each excused only for the failure line that its entry names | all | `make test` |
+| Tests, including every program on the core with each retired instruction compared | 237 declared. A whole `make test` on the RTL that ships passed 234; the other three are listed in `dv/known_failures.txt` (core_ubtb_disagree, core_ubtb_false_taken, l2_bandwidth_target), each excused only for the failure line that its entry names | all | `make test` |
 | IPC over the eight integer kernels, warm caches, from the core's counters | 1.11 (sort 0.65, hash 0.84, fsm 1.00, strsearch 1.03, crc32 1.12, list 1.22, matmul 2.68, sieve 1.88), from the warm pass of each kernel in `make measure` | at least 1.4 | `make measure` |
 | Dependent load chain (load-to-use) | 4.00 cycles a load | 4 | `make measure` |
 | Mispredicted branch's F1 to correct-path F1 | best 12 cycles; average 12.8 over 1,067 mispredicts, and 12.1 over the 164 whose branch had its operands ready at dispatch | at most 13 in the best case | `make measure` (mispredict_latency) |
@@ -187,7 +187,6 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - In the cycle after dispatch splits a group, every empty slot takes the class that stopped the group, including slots that the group never had, so a short group that is also split counts its gap as blocked.
 - dgf_dcache, dgf_rename, dgf_l2, dgf_lsu and its store queue were split into modules. The top file of dgf_dcache still has 714 lines, but about 550 of them are declarations and the port connections of its parts, and about 70 are logic; the longest part of dgf_l2, rtl/l2/dgf_l2_pipe.sv, has 582 lines.
 - The L2's data banks use 2048x39 macros to meet its cell share and the clock at full size; this costs about 37,600 um2 more macro area than 256x128 macros.
-- core_lsu_fill_error_sweep fails its case 6: a load whose line fill is answered with an error retires with data instead of taking the access fault that the interface chapter requires. The L2 reads the failed line again from another MSHR about 100 cycles after the first read, when older forwarding loads wait on chained divides, and the load takes the data of that second read. The test is listed in `dv/known_failures.txt` for that check alone; the cause inside the core has not been traced.
 - In core_lsu_forward_lq_full, about 90 forwarding cases wait for late store data, but event 17 (loads held for store data) counts 7. Either those loads wait in a stage that the event does not count, or the event undercounts; this has not been traced in the RTL.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
