@@ -23,13 +23,15 @@ The operands are sign- or zero-extended to 64 bits (the W forms from bit 31)
 and replaced by their magnitudes. Both magnitudes are then normalized, and
 the number of steps follows from the quotient length
 *q* = *n*\ :sub:`a` - *n*\ :sub:`b` + 1, where *n* is the count of
-significant bits of a magnitude. The cycle after the last step corrects a
-negative residual and applies the signs, with no carry-propagate add after
-the residual's own. The integer converter also keeps the quotient less two,
-so a negative quotient is the complement of the quotient less one, or less
-two where the residual was negative. A remainder that takes a negative
-dividend's sign is summed less one and complemented, which gives its
-negative. The next cycle shifts the remainder back by the divisor's
+significant bits of a magnitude. Each cycle's two digits enter the
+quotient and the quotient less one in the next cycle, so the digit choice
+never drives the quotient registers. The cycle after the last step takes
+the last two digits, corrects a negative residual and applies the signs,
+with no carry-propagate add after the residual's own. It also forms the
+quotient less two, so a negative quotient is the complement of the quotient
+less one, or less two where the residual was negative. A remainder that
+takes a negative dividend's sign is summed less one and complemented, which
+gives its negative. The next cycle shifts the remainder back by the divisor's
 normalization. Division by zero and the overflow case of the most negative
 dividend divided by -1 give the results that the M extension specifies.
 

@@ -59,7 +59,10 @@ module dgf_intex_div
   xlen_t               b_q;
   xlen_t               dividend_in_q;
   logic                negate_quotient_q;
-  logic                negate_remainder_q;
+  // a remainder that takes a negative dividend's sign
+  logic                lower_q;
+  // a copy of remainder_q for rem's result select
+  logic                take_remainder_q;
   logic                by_zero_q;
   logic                short_q;
   logic                word_q;
@@ -70,7 +73,7 @@ module dgf_intex_div
   rem_t                carry_q;
   xlen_t               quotient_q;
   xlen_t               quotient_minus_q;
-  xlen_t               quotient_minus_two_q;
+  digit_t [1:0]        digits_q;
   logic                result_sign_q;
   logic   [CountW-1:0] count_q;
   xlen_t               result_q;
@@ -134,6 +137,74 @@ module dgf_intex_div
     return '{sum_word: x ^ y ^ z, carry_word: {majority, carry_in}};
   endfunction
 
+  typedef logic [Candidates-1:0] pick_t;
+
+  function automatic pick_t digit_pick(digit_t digit);
+    pick_t pick;
+    for (int c = 0; c < Candidates; c++) pick[c] = digit == digit_t'(c - 2);
+    return pick;
+  endfunction
+
+  function automatic pick_t candidate_for(pick_t first, pick_t [Candidates-1:0] candidate);
+    pick_t pick;
+    pick = '0;
+    for (int c = 0; c < Candidates; c++) pick |= {Candidates{first[c]}} & candidate[c];
+    return pick;
+  endfunction
+
+  // bit i of a step's subtrahend for a one-hot digit: twice or once the divisor, inverted
+  // for a positive digit. Digit 0 subtracts nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pick_term(pick_t pick, rem_t divisor, int i);
+    logic twice;
+    twice = (i > 0) ? divisor[i-1] : 1'b0;
+    return ((pick[0] | pick[4]) & twice | (pick[1] | pick[3]) & divisor[i]) ^ (pick[3] | pick[4]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic digit_t pick_digit(pick_t pick);
+    digit_t digit;
+    digit = '0;
+    for (int c = 0; c < Candidates; c++) digit |= {3{pick[c]}} & digit_t'(c - 2);
+    return digit;
+  endfunction
+
+  typedef struct packed {
+    xlen_t quotient;
+    xlen_t minus;
+    xlen_t minus_two;
+  } quotient_t;
+
+  // two digits, the older first, into the quotient and the quotient less one and less two.
+  // The low two bits of a digit and of the digit less one are the same modulo 4 on either
+  // branch.
+  function automatic quotient_t convert(xlen_t quotient_in, xlen_t minus_in,
+                                        digit_t [1:0] digits);
+    quotient_t result;
+    xlen_t quotient;
+    xlen_t quotient_minus;
+    quotient = quotient_in;
+    quotient_minus = minus_in;
+    result.minus_two = '0;
+    for (int step = 1; step >= 0; step--) begin
+      xlen_t plain;
+      xlen_t borrowed;
+      logic [1:0] less;
+      plain = quotient << 2;
+      borrowed = quotient_minus << 2;
+      less = digits[step][1:0] - 2'd1;
+      if (step == 0) begin
+        result.minus_two = ((digits[step] == 3'sd2) ? plain : borrowed) |
+            xlen_t'({~digits[step][1], digits[step][0]});
+      end
+      quotient = ((digits[step] >= 0) ? plain : borrowed) | xlen_t'(digits[step][1:0]);
+      quotient_minus = ((digits[step] > 0) ? plain : borrowed) | xlen_t'(less);
+    end
+    result.quotient = quotient;
+    result.minus = quotient_minus;
+    return result;
+  endfunction
+
   brmask_t kill_mask;
   logic    dies;
   assign kill_mask = kill_valid ? brmask_t'(1) << kill_tag : '0;
@@ -165,8 +236,8 @@ module dgf_intex_div
   rem_t divisor_scaled;
   logic [IndexW-1:0] index;
   digit_t first_digit;
-  digit_t second_digit;
   digit_t [Candidates-1:0] second_candidate;
+  rem_t [Candidates-1:0] guess_term;
   csa_t first;
   csa_t second;
 
@@ -183,12 +254,11 @@ module dgf_intex_div
     localparam digit_t Guess = digit_t'(c - 2);
     // a guess needs only the leading bits of its residual
     /* verilator lint_off UNUSEDSIGNAL */
-    rem_t guess_term;
     csa_t guess;
     /* verilator lint_on UNUSEDSIGNAL */
     estimate_t guess_estimate;
-    assign guess_term = digit_term(Guess, divisor_scaled);
-    assign guess = csa(sum_q << 2, carry_q << 2, guess_term, Guess > 0);
+    assign guess_term[c] = digit_term(Guess, divisor_scaled);
+    assign guess = csa(sum_q << 2, carry_q << 2, guess_term[c], Guess > 0);
     assign guess_estimate = residual_estimate(
         guess.sum_word[EstimateTop-:EstimateW], guess.carry_word[EstimateTop-:EstimateW]
     );
@@ -199,82 +269,65 @@ module dgf_intex_div
     );
   end
 
+  // the digits travel one-hot, so that each term bit is an and-or of the divisor's bits
+  pick_t [Candidates-1:0] candidate_pick;
+  pick_t first_pick;
+  pick_t second_pick;
+
+  for (genvar c = 0; c < Candidates; c++) begin : g_candidate_pick
+    assign candidate_pick[c] = digit_pick(second_candidate[c]);
+  end
+
+  assign first_pick  = digit_pick(first_digit);
+  assign second_pick = candidate_for(first_pick, candidate_pick);
+
   always_comb begin
     rem_t first_term;
     rem_t second_term;
-    first_term = digit_term(first_digit, divisor_scaled);
-    first = csa(sum_q << 2, carry_q << 2, first_term, first_digit > 0);
-    case (first_digit)
-      -3'sd2:  second_digit = second_candidate[0];
-      -3'sd1:  second_digit = second_candidate[1];
-      3'sd1:   second_digit = second_candidate[3];
-      3'sd2:   second_digit = second_candidate[4];
-      default: second_digit = second_candidate[2];
-    endcase
-    second_term = digit_term(second_digit, divisor_scaled);
-    second = csa(first.sum_word << 2, first.carry_word << 2, second_term, second_digit > 0);
-  end
-
-  // quotient digits converted on the fly, keeping the quotient and the quotient less one and
-  // less two
-  xlen_t next_quotient;
-  xlen_t next_quotient_minus;
-  xlen_t next_quotient_minus_two;
-
-  always_comb begin
-    xlen_t quotient;
-    xlen_t quotient_minus;
-    digit_t [1:0] digits;
-    quotient = quotient_q;
-    quotient_minus = quotient_minus_q;
-    digits = {first_digit, second_digit};
-    // the low two bits of a digit and of the digit less one are the same modulo 4 on
-    // either branch
-    next_quotient_minus_two = '0;
-    for (int step = 1; step >= 0; step--) begin
-      xlen_t plain;
-      xlen_t borrowed;
-      logic [1:0] less;
-      plain = quotient << 2;
-      borrowed = quotient_minus << 2;
-      less = digits[step][1:0] - 2'd1;
-      if (step == 0) begin
-        next_quotient_minus_two = ((digits[step] == 3'sd2) ? plain : borrowed) |
-            xlen_t'({~digits[step][1], digits[step][0]});
-      end
-      quotient = ((digits[step] >= 0) ? plain : borrowed) | xlen_t'(digits[step][1:0]);
-      quotient_minus = ((digits[step] > 0) ? plain : borrowed) | xlen_t'(less);
+    for (int i = 0; i < RemW; i++) begin
+      first_term[i]  = pick_term(first_pick, divisor_scaled, i);
+      second_term[i] = pick_term(second_pick, divisor_scaled, i);
     end
-    next_quotient = quotient;
-    next_quotient_minus = quotient_minus;
+    first = csa(sum_q << 2, carry_q << 2, first_term, first_pick[3] | first_pick[4]);
+    second = csa(first.sum_word << 2, first.carry_word << 2, second_term,
+                 second_pick[3] | second_pick[4]);
   end
+
+  // Quotient digits are converted on the fly, a cycle after their choice: each cycle takes
+  // the last cycle's two digits into the quotient and the quotient less one, and rem takes
+  // the last two, with the quotient less two that a negative quotient needs.
+  quotient_t converted;
+  assign converted = convert(quotient_q, quotient_minus_q, digits_q);
 
   // rem: a negative residual takes the quotient less one and the divisor added back, and
   // both results take their signs here. A negative remainder is the complement of the
   // residual summed less one, and a negative quotient the complement of the quotient less
   // one, so no carry chain follows the adders and none is left for fix.
-  logic  lower;
   csa_t  lowered;
   rem_t  low_sum;
   rem_t  low_carry;
   rem_t  residual;
   csa_t  restore;
   logic  residual_zero;
-  logic  residual_negative;
   rem_t  corrected;
   rem_t  remainder_word;
   xlen_t quotient_final;
+  xlen_t rem_result;
   // the restored residual is below the divisor, so its top bits are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   rem_t  restored;
   logic  residual_carry;
   logic  restored_carry;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic  residual_negative;
 
-  assign lower = remainder_q && negate_remainder_q;
   assign lowered = csa(sum_q, carry_q, '1, 1'b0);
-  assign low_sum = lower ? lowered.sum_word : sum_q;
-  assign low_carry = lower ? lowered.carry_word : carry_q;
+  always_comb begin
+    for (int i = 0; i < RemW; i++) begin
+      low_sum[i] = lower_q ? lowered.sum_word[i] : sum_q[i];
+      low_carry[i] = lower_q ? lowered.carry_word[i] : carry_q[i];
+    end
+  end
   assign restore = csa(low_sum, low_carry, divisor_scaled, 1'b0);
 
   dgf_intex_adder #(
@@ -302,15 +355,23 @@ module dgf_intex_div
   // The lowered sum is negative also for a zero residual. Two words sum to all ones exactly
   // when one is the complement of the other, which finds that case without the carries.
   assign residual_zero = &(low_sum ^ low_carry);
-  assign residual_negative = residual[RemW-1] && !(lower && residual_zero);
-  assign corrected = residual_negative ? restored : residual;
-  assign remainder_word = lower ? ~corrected : corrected;
+  assign residual_negative = residual[RemW-1] && !(lower_q && residual_zero);
 
   always_comb begin
-    if (negate_quotient_q) begin
-      quotient_final = residual_negative ? ~quotient_minus_two_q : ~quotient_minus_q;
-    end else begin
-      quotient_final = residual_negative ? quotient_minus_q : quotient_q;
+    for (int i = 0; i < RemW; i++) begin
+      corrected[i] = residual_negative ? restored[i] : residual[i];
+      remainder_word[i] = corrected[i] ^ lower_q;
+    end
+    for (int i = 0; i < XLEN; i++) begin
+      if (negate_quotient_q) begin
+        quotient_final[i] = residual_negative ? ~converted.minus_two[i] :
+            ~converted.minus[i];
+      end else begin
+        quotient_final[i] = residual_negative ? converted.minus[i] :
+            converted.quotient[i];
+      end
+      rem_result[i] = take_remainder_q ? remainder_word[FracW+i] :
+          quotient_final[i];
     end
   end
 
@@ -389,12 +450,13 @@ module dgf_intex_div
         op_q <= op_in;
         word_q <= is_word(op_in);
         remainder_q <= is_remainder(op_in);
+        take_remainder_q <= is_remainder(op_in);
         a_q <= extend(a, is_word(op_in), is_signed(op_in));
         b_q <= extend(b, is_word(op_in), is_signed(op_in));
       end
       DIV_PREP: begin
         negate_quotient_q <= is_signed(op_q) && (a_q[XLEN-1] ^ b_q[XLEN-1]);
-        negate_remainder_q <= is_signed(op_q) && a_q[XLEN-1];
+        lower_q <= is_remainder(op_q) && is_signed(op_q) && a_q[XLEN-1];
         by_zero_q <= b_q == '0;
         dividend_in_q <= a_q;
         if (is_signed(op_q) && a_q[XLEN-1]) a_q <= -a_q;
@@ -409,18 +471,19 @@ module dgf_intex_div
         carry_q <= '0;
         quotient_q <= '0;
         quotient_minus_q <= '1;
+        digits_q <= '0;
       end
       DIV_ITER: begin
         sum_q <= second.sum_word;
         carry_q <= second.carry_word;
-        quotient_q <= next_quotient;
-        quotient_minus_q <= next_quotient_minus;
-        quotient_minus_two_q <= next_quotient_minus_two;
+        quotient_q <= converted.quotient;
+        quotient_minus_q <= converted.minus;
+        digits_q <= {first_digit, pick_digit(second_pick)};
         count_q <= count_q - CountW'(1);
       end
       // the remainder is still shifted by the divisor's normalization
       DIV_REM: begin
-        result_q <= remainder_q ? remainder_word[FracW+:XLEN] : quotient_final;
+        result_q <= rem_result;
         result_sign_q <= remainder_q && remainder_word[FracW+XLEN];
       end
       DIV_FIX: result_q <= finished;
