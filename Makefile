@@ -193,7 +193,8 @@ $(ELAB_DIR)/%.log: FORCE
 # synthesis, not run in CI
 #
 # The core and each unit alone at the slow corner; prints cells without macros, macros and the
-# worst setup slack of each, then the ten worst failing path groups of each.
+# worst setup slack of each, then the ten worst failing path groups of each, and fails if a unit
+# is over its cells or under its slack in syn/figures.tsv.
 
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_UNITS := $(filter-out $(LIBRARY_LISTS),$(LIST_NAMES))
@@ -211,6 +212,7 @@ synth: $(addprefix $(SYNTH_DIR)/,$(addsuffix /synth.log,$(SYNTH_UNITS)))
 	    cat $(SYNTH_DIR)/$$unit/path_groups.txt; \
 	  fi; \
 	done
+	@python3 syn/check_figures.py syn/figures.tsv $(SYNTH_DIR) $(SYNTH_UNITS)
 
 # units run one after another, each on every core
 .NOTPARALLEL: synth
