@@ -188,10 +188,12 @@ tree. dgf_fetch was laid out with four threads, with a load of 4 or less on
 the eight cores, on the RTL in which a write of ``mbuserr`` by a CSR
 instruction keeps a bus error that arrives between the instruction's read
 and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
-field; dgf_fetch is unchanged since. dgf_decode, dgf_intex and dgf_fpu were laid out
-last, on the RTL that ships, with three threads each while other layouts,
-proofs and simulations shared the eight cores, and their routed netlists
-are proved. dgf_rob was laid out on the RTL that ships, as the note below
+field; dgf_fetch is unchanged since. dgf_decode was laid out on the RTL
+that ships with three threads while other layouts, proofs and simulations
+shared the eight cores. dgf_intex and dgf_fpu were laid out last, on the RTL
+that ships, one after the other with four threads each while a test run of
+four simulations shared the cores. The routed netlists of all three are
+proved. dgf_rob was laid out on the RTL that ships, as the note below
 it says. Before
 them, dgf_decode and dgf_fpu were laid out one after the other with four
 threads each, while the machine's load on its eight cores was between 4 and
@@ -211,8 +213,8 @@ Unit                    Synthesized  Laid out  Macros  Util. %   DRC  Setup WC  
 ======================  ===========  ========  ======  =======  ====  ========  =======  ========  =======  ========  ======
 dgf_decode                   23,229    32,599       0     51.3     0     274.0      8.6    1169.2     49.1       104    pass
 dgf_rename                   28,754    45,592      11     52.3     0     166.1      7.0     846.0     30.8       389    pass
-dgf_intex                    36,780    43,975       0     45.6     0     277.5      7.8    1135.6     52.3       115    pass
-dgf_fpu                      29,695    34,138       0     44.6     0     221.9      9.4    1110.4     61.2       307    pass
+dgf_intex                    36,789    43,754       0     45.5     0     324.1      8.9    1150.4     55.4       353    pass
+dgf_fpu                      29,695    34,138       0     44.6     0     221.9      9.4    1110.4     61.2       214    pass
 dgf_fetch                    29,522    37,959      20     32.7     0     219.2      8.0     908.9     23.6       145    pass
 dgf_lsu_storeset              7,559         -       4        -   510         -        -         -        -         -    fail
 dgf_l2                       17,555    34,070      19     41.3     0     698.2     10.2    1329.1     28.6       416    pass
@@ -276,9 +278,10 @@ layout, and 35,944 with the ports on the virtual clock. Its worst setup path at 
 dgf_decode gains 9,370 cells in layout. Its RTL has the skid place between
 D1 and D2, so no path from rename reaches D1 or the fetch buffer.
 
-dgf_intex gains 7,195 cells in layout. Its RTL has the mended digit table
-that it shares with the FP divider. Its synthesis put the worst slack at
--51.6 ps, at the divider's result register (``u_div.result_q``).
+dgf_intex gains 6,965 cells in layout. Its RTL has the mended digit table
+that it shares with the FP divider, and an integer divider whose digits
+travel one-hot and enter the quotient a cycle after their choice. Its
+synthesis meets the clock by 2.7 ps.
 
 dgf_rob was laid out again on the RTL that ships, in which a CSR write keeps
 the bus errors of its window and a counter set or cleared keeps the counts

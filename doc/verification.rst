@@ -949,9 +949,10 @@ and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
 field, the synthesized netlists of dgf_rob and dgf_intex were proved again
 with four threads (12 s and 25 s), and so were the routed netlists of their
 layouts on that RTL (9 s and 22 s), the times in the table for dgf_rob.
-After the integer divider took its signs in the correction cycle, the
-synthesized netlist of dgf_intex and the routed netlist of its new layout
-were proved with eight threads (43 s and 52 s, the times in the table).
+On the RTL that ships, in which the integer divider's digits travel
+one-hot and enter the quotient a cycle after their choice, the synthesized
+netlist of dgf_intex and the routed netlists of dgf_intex and dgf_fpu were
+proved with four threads (32 s, 31 s and 33 s, the times in the table).
 On the RTL that ships, in which the errors of a CSR write's window and the
 counts since a counter's read are kept, and the ROB reads its head slots by
 bank, the synthesized netlist of dgf_rob and the routed netlist of its
@@ -994,7 +995,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_intex
      - synthesized
-     - 43
+     - 32
      - equivalent
    * - dgf_fpu
      - synthesized
@@ -1046,11 +1047,11 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_intex
      - routed
-     - 52
+     - 31
      - equivalent
    * - dgf_fpu
      - routed
-     - 41
+     - 33
      - equivalent
    * - dgf_dcache
      - routed

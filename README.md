@@ -52,7 +52,7 @@ The specification is in `doc/`: the ports, AXI4 usage, memory map and ordering r
 | `doc/` | the specification |
 | `model/` | Murphi models of the D-cache, L2 and AXI messages, of the LSU pipeline and of store-set ordering |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | constraints and synthesis settings |
+| `syn/` | constraints, synthesis settings and the area and slack that `make synth` checks |
 | `layout/` | settings of the unit-by-unit layout (`make pnr`), its unit list and its report reader |
 | `tools/` | everything that names the simulator, synthesis, the router or the equivalence checker; see `tools/README.rst` for versions and which tool runs each step |
 
@@ -69,7 +69,7 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.tsv`, each applied to a copy of the tree |
 | `make coverage` | line and branch coverage of the RTL under Verilator |
 | `make measure` | the performance figures below, from runs that share NPROC cores, each stopped after 20 minutes |
-| `make synth` | the core and each unit alone at the ASAP7 slow corner (not in CI) |
+| `make synth` | the core and each unit alone at the ASAP7 slow corner, checked against `syn/figures.tsv` (not in CI) |
 | `make model` | the Murphi protocol models (not in CI) |
 | `make pnr` | each unit, or its parts past 40,000 cells, placed and routed at both corners from its synthesized netlist (not in CI); `doc/implementation.rst` |
 | `make equiv` | each unit's synthesized netlist, or with `EQ_ROUTED=1` each routed netlist, proved equal to its RTL (not in CI) |
@@ -93,13 +93,13 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 | L2 TLB over 768 pages under Sv39 (tlb_pages) | 76.2% of L1 TLB misses hit; 13.2 walks a thousand instructions, 767 of 772 started from the page-walk cache | none stated | `make measure` |
 | AXI read bandwidth of the L2 at 40 cycles of memory latency | 14.71 bytes a cycle with reads alone, 15.20 with write-backs mixed in (8.41 read, 6.79 write) | at least 15.5 (memory chapter) | `make test` (l2_bandwidth, l2_bandwidth_target) |
 | Streaming at 40 cycles of memory latency | stream (256 KiB, served by the L2) 5.64 bytes a cycle at the core; stream_large (640 KiB) 5.04, where one load pipe bounds it at 8; copy_large (640 KiB) 2.95 read and 0.86 write bytes a cycle on AXI | none stated | `make measure` |
-| Core cells after synthesis, SRAM macros excluded | 497,522 (156 macros), 2,478 under the limit (known issues) | under 500,000 | `make synth` |
-| Worst setup slack of the core at the slow corner | -278.9 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
+| Core cells after synthesis, SRAM macros excluded | 499,713 (156 macros), 287 under the limit (known issues) | under 500,000 | `make synth` |
+| Worst setup slack of the core at the slow corner | -213.3 ps with ideal wires (known issues) | 0 or more at 2.5 ns | `make synth` |
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (31 one-line faults) | 30 of 31 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.3%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner, each of these passes with every net routed, no DRC violation and no negative slack. On the RTL that ships: dgf_decode, dgf_intex, dgf_fpu, dgf_fetch and dgf_rob (worst setup slack at WC 274.0, 277.5, 221.9, 219.2 and 394.0 ps, worst hold slack at BC 8.6, 7.8, 9.4, 8.0 and 9.0 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks; the parts dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq (131.2, 200.9 and 131.9 ps; 9.5, 9.8 and 9.7 ps); and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>; 224.6 to 665.8 ps; 8.3 to 10.2 ps). On RTL that is unchanged in the design that ships: dgf_l2 (256 sets), dgf_rename, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb, and dgf_dcache on its RTL before its miss registers took their fields from every lookup. dgf_lsu_storeset fails with 510 router DRC violations (older RTL). The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_fetch, dgf_rob, dgf_lsu_load, dgf_lsu_lq, dgf_lsu_sq and the eight issue queues on the RTL that ships, and of dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb from the layouts named in the row above; the synthesized netlists of all 14 units, on older RTL for the units that this release changed (dgf_decode, dgf_intex, dgf_fpu, dgf_lsu and dgf_issue), whose routed netlists are proved instead; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner, each of these passes with every net routed, no DRC violation and no negative slack. On the RTL that ships: dgf_decode, dgf_intex, dgf_fpu, dgf_fetch and dgf_rob (worst setup slack at WC 274.0, 324.1, 221.9, 219.2 and 394.0 ps, worst hold slack at BC 8.6, 8.9, 9.4, 8.0 and 9.0 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks; the parts dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq (131.2, 200.9 and 131.9 ps; 9.5, 9.8 and 9.7 ps); and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>; 224.6 to 665.8 ps; 8.3 to 10.2 ps). On RTL that is unchanged in the design that ships: dgf_l2 (256 sets), dgf_rename, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb, and dgf_dcache on its RTL before its miss registers took their fields from every lookup. dgf_lsu_storeset fails with 510 router DRC violations (older RTL). The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_fetch, dgf_rob, dgf_lsu_load, dgf_lsu_lq, dgf_lsu_sq and the eight issue queues on the RTL that ships, and of dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb from the layouts named in the row above; the synthesized netlists of all 14 units, on older RTL for the units that this release changed (dgf_decode, dgf_fpu, dgf_lsu and dgf_issue), whose routed netlists are proved instead; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -123,17 +123,17 @@ A group that finds both ALU twins full is counted against ALU0, the first queue 
 
 ### Area and timing by unit
 
-Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. dgf_icache was not synthesized alone again after this tree's changes (its new TLB input is small).
+Each unit synthesized alone at the ASAP7 slow corner (`make synth`), against its share of the plan. A unit alone sees 500 ps of input delay on its ports, or 250 ps on the ports that `syn/constraints.sdc` lists as driven by a register in the neighbouring unit. The DTLB is counted in dgf_lsu and the ITLB in dgf_icache. `make synth` fails if a unit is over the cells or under the slack that `syn/figures.tsv` gives it: its share and the clock, or for a miss listed under known issues the figure given there.
 
 | Unit | Cells | Macros | Share | Worst slack (ps) |
 |---|---:|---:|---:|---:|
 | dgf_fetch | 29,522 | 20 | 30,000 | 23.7 |
-| dgf_icache | 12,949 | 6 | 15,000 | 305.5 |
+| dgf_icache | 12,980 | 6 | 15,000 | 247.1 |
 | dgf_decode | 23,229 | 0 | 22,000 | 48.9 |
 | dgf_rename | 28,754 | 11 | 28,000 | 155.4 |
 | dgf_dispatch | 12,280 | 0 | 10,000 | 71.6 |
 | dgf_issue (queues and register files) | 159,313 | 0 | 140,000 | 160.8 |
-| dgf_intex | 36,780 | 0 | 40,000 | -51.6 |
+| dgf_intex | 36,789 | 0 | 40,000 | 2.7 |
 | dgf_fpu | 29,695 | 0 | 45,000 | -94.8 |
 | dgf_lsu | 96,951 | 6 | 45,000 | 32.9 |
 | dgf_dcache | 21,524 | 19 | 20,000 | 47.4 |
@@ -145,16 +145,16 @@ The ten worst failing path groups of the whole core on the RTL that ships, by th
 
 | End-point register | Worst slack (ps) | End points | Start point |
 |---|---:|---:|---|
-| `u_rob.u_array.event_q` | -278.9 | 79 | `u_lsu.u_sta.sa2` |
-| `u_intex.u_div.sum_q` | -244.3 | 68 | `u_intex.u_div.carry_q` |
-| `u_issue.g_queue.u_queue.src_q` | -217.1 | 459 | `u_lsu.u_load.forward_below` |
-| `u_intex.u_div.carry_q` | -210.8 | 61 | `u_intex.u_div.carry_q` |
-| `u_decode.d2_slots` | -194.1 | 53 | `u_decode.u_align.buffer_flags` |
-| `u_decode.out_ops` | -190.5 | 477 | `u_decode.d2_slots` |
-| `u_rob.u_array.done_first` | -188.4 | 160 | `u_lsu.u_sta.sa2` |
-| `u_intex.u_div.result_q` | -180.3 | 64 | `u_intex.u_div.remainder_q` |
-| `u_decode.out_call` | -180.1 | 2 | `u_decode.d2_slots` |
-| `u_decode.out_return` | -174.3 | 2 | `u_decode.d2_slots` |
+| `u_issue.g_queue.u_queue.free` | -213.3 | 4 | `u_lsu.u_lq.state` |
+| `u_rob.u_array.event_q` | -212.0 | 66 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.is_atomic` | -210.1 | 19 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.fixup` | -206.8 | 24 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.is_io` | -200.5 | 25 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.is_split` | -200.5 | 25 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.addr_valid` | -186.3 | 21 | `u_rename.output_stage.out_valid` |
+| `u_lsu.u_sq.sta_report` | -181.9 | 19 | `u_rename.output_stage.out_valid` |
+| `u_issue.g_queue.u_queue.swap_q` | -176.3 | 1 | `u_lsu.u_lq.state` |
+| `u_lsu.u_sq.offset_known` | -175.4 | 19 | `u_rename.output_stage.out_valid` |
 
 ## Known issues
 
@@ -174,8 +174,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - The loop inside one fetch block of straddle_loop takes 1.36 cycles a round in `make measure` (545 cycles for 400 rounds), against 1.34 on the RTL before the skid place in decode, while the whole program runs 120 cycles faster (5,570 against 5,690). The loss is not a cost of each round. The skid place moves fetch's training reads by one cycle at the loop's entry, a training read is then lost to a mispredict kill, and one more untrained record stays in the 32-entry branch-record queue. About 190 cycles later the queue fills for 10 cycles and decode passes one round every two cycles, after which both run at one round a cycle. This is a cycle figure made worse, listed with its cause in fetch's training arbitration and the record queue's full test.
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
-- The core is 497,522 cells after `make synth`, 2,478 under the limit of 500,000, and whole-core runs on RTL that differs by a few hundred cells differ by up to about 3,000 cells. Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,951 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 278.9 ps, led by the ROB's event and done arrays from the store-address pipe (`u_lsu.u_sta.sa2`), the integer divider's iteration and result, the issue queues' source state from the load pipe's forwarding result, and decode's D2 stage into its output register (table above). No path from rename into decode fails: a skid place between D1 and D2 ends the ready chain that led before. Synthesis leaves the nets that drive many register pins for layout to buffer and counts them as built, while `make synth` times the netlist as written, so the figure moves by up to about 250 ps with changes away from the leading paths; the same RTL always gives the same figure. Alone, dgf_intex misses by 51.6 ps with the mended digit table (the divider's result register, through its correction adders; 50.5 ps before the mend) and dgf_fpu by 94.8 ps (the FMA's last stage); the other units meet the clock. A change of the integer divider's correction step met the clock in dgf_intex alone (+26.0 ps) but put the whole core at 500,894 cells and -467.9 ps, so it is not in the design. Each unit that `make pnr` passes meets the clock at both corners after layout.
+- The core is 499,713 cells after `make synth`, 287 under the limit of 500,000, and whole-core runs on RTL that differs by a few hundred cells differ by up to about 5,500 cells (498,000 to 503,487 over 12 forms of the integer divider that take 36,789 to 37,393 cells in dgf_intex alone). Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,951 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 213.3 ps, led by the issue queues' free entries from the load queue's state, and the ROB's event array and the store queue's entry flags from rename's output valid (table above). Synthesis leaves the nets that drive many register pins for layout to buffer and counts them as built, while `make synth` times the netlist as written, so the figure moves by up to about 250 ps with changes away from the leading paths; the same RTL always gives the same figure. Alone, dgf_fpu misses by 94.8 ps (the FMA's last stage); the other units meet the clock. Each unit that `make pnr` passes meets the clock at both corners after layout.
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
