@@ -320,7 +320,8 @@ gls: $(GLS_DIR)/gls.f $(TB_DPI_LIB) $(TESTS_BUILD)/$(GLS_PROGRAM).elf
 # Each unit of PNR_UNITS (layout/units.mk) is synthesized with its layout parameters and taken
 # to a routed design by OpenROAD-flow-scripts with layout/config.mk. layout/results.py reads the
 # flow's reports into one result line a unit, and the target fails unless every unit is routed
-# without DRC violations and meets setup and hold at both corners. Units run one after another.
+# without DRC violations, meets setup and hold at both corners and has its routed netlist proved
+# equal to its RTL, as make equiv EQ_ROUTED=1 proves it. Units run one after another.
 
 PNR_DIR := $(BUILD)/pnr
 PNR_THREADS := 4
@@ -334,14 +335,14 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	@$(MAKE) --no-print-directory -k -j1 $(addprefix $(PNR_DIR)/,$(addsuffix /result.txt,$(PNR_UNITS))) \
 	  || true
-	@printf '%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %8s %s\n' unit cells macros "core um2" util% drc \
-	  "setup WC" "hold BC" "setup BC" "hold WC" "time s" "failed stage"
+	@printf '%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %6s %8s %s\n' unit cells macros "core um2" util% \
+	  drc "setup WC" "hold BC" "setup BC" "hold WC" proof "time s" "failed stage"
 	@passed=0; failed=0; \
 	for unit in $(PNR_UNITS); do \
 	  line=$$(grep -h '^pnr result:' $(PNR_DIR)/$$unit/result.txt 2>/dev/null); \
 	  if [ -z "$$line" ]; then echo "$$unit: no result"; failed=$$((failed + 1)); continue; fi; \
-	  echo "$$line" | awk '{ printf "%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %8s %s\n", \
-	    $$3, $$5, $$7, $$9, $$11, $$17, $$19, $$21, $$23, $$25, $$27, $$29 }'; \
+	  echo "$$line" | awk '{ printf "%-22s %8s %7s %10s %6s %5s %9s %9s %9s %9s %6s %8s %s\n", \
+	    $$3, $$5, $$7, $$9, $$11, $$17, $$19, $$21, $$23, $$25, $$27, $$31, $$33 }'; \
 	  if echo "$$line" | grep -q ' result pass$$'; then passed=$$((passed + 1)); \
 	  else failed=$$((failed + 1)); fi; \
 	done; \
@@ -365,8 +366,12 @@ $(PNR_DIR)/%/result.txt: FORCE
 	      cp $(@D)/results/asap7/$*/base/6_final.$$kind $(@D)/final.$$kind; fi; \
 	  done; \
 	fi; \
+	if [ $$flow -eq 0 ]; then \
+	  $(MAKE) --no-print-directory EQ_ROUTED=1 EQ_DIR=$(@D)/equiv $(@D)/equiv/$*/result.txt \
+	    > $(@D)/equiv.log 2>&1; \
+	fi; \
 	python3 layout/results.py $(@D) $* --synth-status $$synth --flow-status $$flow \
-	  --runtime $$(($$(date +%s) - start)) > $@; status=$$?; \
+	  --proof $(@D)/equiv/$*/result.txt --runtime $$(($$(date +%s) - start)) > $@; status=$$?; \
 	cat $@; exit $$status
 
 # protocol models

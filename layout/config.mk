@@ -41,17 +41,15 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 CORE_UTILIZATION_dgf_dispatch := 20
 
 # Units whose macros stand close together get channels between them and rows kept further off,
-# for the router's access to the macros' pins. The store-set predictor still has violations at
-# the pins of its left column of macros with this halo.
+# for the router's access to the macros' pins.
 MACRO_PLACE_HALO_dgf_fetch := 10 10
 MACRO_ROWS_HALO_dgf_fetch := 5
 CORE_UTILIZATION_dgf_fetch := 30
-MACRO_PLACE_HALO_dgf_lsu_storeset := 10 10
-MACRO_ROWS_HALO_dgf_lsu_storeset := 5
+MACRO_PLACE_HALO_dgf_lsu := 10 10
+MACRO_ROWS_HALO_dgf_lsu := 5
 
 # macros moved after placement so that their pin columns lie between the tracks of M5
-MACRO_PIN_UNITS := dgf_fetch
-export POST_MACRO_PLACE_TCL = $(if $(filter $(PNR_UNIT),$(MACRO_PIN_UNITS)),$(LAYOUT_DIR)/macro_pins.tcl)
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_pins.tcl
 
 # Hold is repaired to 10 ps above zero, to leave room for the difference between placement
 # estimates and extracted wires. The repair after the clock tree runs in cts.tcl, once the port

@@ -12,6 +12,7 @@ proc center_pin_columns {} {
 
     # pin column
     set layer ""
+    set layers {}
     set left ""
     set right ""
     foreach iterm [$inst getITerms] {
@@ -20,11 +21,9 @@ proc center_pin_columns {} {
       }
       foreach mpin [[$iterm getMTerm] getMPins] {
         foreach shape [$mpin getGeometry] {
-          set pin_layer [$shape getTechLayer]
-          if {$layer eq ""} {
-            set layer $pin_layer
-          } elseif {[$pin_layer getName] ne [$layer getName]} {
-            error "macro pins: [$inst getName] has pins on more than one layer"
+          set layer [$shape getTechLayer]
+          if {[$layer getName] ni $layers} {
+            lappend layers [$layer getName]
           }
         }
       }
@@ -36,7 +35,8 @@ proc center_pin_columns {} {
         set right [$box xMax]
       }
     }
-    if {$layer eq "" || [$layer getDirection] ne "HORIZONTAL"} {
+    if {[llength $layers] != 1 || [$layer getDirection] ne "HORIZONTAL"} {
+      puts "macro pins: [$inst getName] has no pins on one horizontal layer, left in place"
       continue
     }
     if {$right - $left > 2 * [$layer getWidth]} {

@@ -93,12 +93,24 @@ def collect(work, unit):
     return values
 
 
+def read_proof(path, unit):
+    if not path.is_file():
+        return "fail", "-", "no proof of the routed netlist"
+    match = re.match(r"^(\S+)\s+routed\s+(\d+)\s+(.+?)\s*$", path.read_text())
+    if not match or match.group(1) != unit:
+        return "fail", "-", f"unreadable proof result in {path}"
+    if match.group(3) != "pass":
+        return "fail", match.group(2), f"routed netlist not proved equal to the RTL ({match.group(3)})"
+    return "pass", match.group(2), None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work")
     parser.add_argument("unit")
     parser.add_argument("--synth-status", type=int, required=True)
     parser.add_argument("--flow-status", type=int, default=1)
+    parser.add_argument("--proof", required=True)
     parser.add_argument("--runtime", type=int, required=True)
     args = parser.parse_args()
 
@@ -125,6 +137,12 @@ def main():
 
     if stage != "none":
         problems.append(f"the flow stopped in {stage}")
+    else:
+        proof, proof_seconds, problem = read_proof(Path(args.proof), args.unit)
+        values["proof"] = proof
+        values["proof_s"] = proof_seconds
+        if problem:
+            problems.append(problem)
     for key, label in (("unrouted", "unrouted nets"), ("wiring", "wiring faults"),
                        ("drc", "router DRC violations")):
         if values.get(key, 0) > 0:
@@ -149,6 +167,8 @@ def main():
         ("hold_bc_ps", show("hold_bc", ".1f")),
         ("setup_bc_ps", show("setup_bc", ".1f")),
         ("hold_wc_ps", show("hold_wc", ".1f")),
+        ("proof", values.get("proof", "-")),
+        ("proof_s", values.get("proof_s", "-")),
         ("runtime_s", str(args.runtime)),
         ("failed_stage", stage),
         ("result", "fail" if problems else "pass"),
