@@ -860,14 +860,14 @@ as a read past the end of an array or of a RAM wrapper's rows, synthesis
 may give them any value, so the proof takes them as don't-care.
 
 ``make equiv EQ_ROUTED=1`` proves the routed netlists of ``make pnr``
-instead, part by part, with the tops, file lists and parameters of the
-layout parts. Another netlist of a unit is named by ``EQ_NETLIST_<unit>``
+instead, with the parameters of the layout (dgf_l2 at 256 sets), and
+``make pnr`` runs that proof for each unit it lays out. Another netlist of a unit is named by ``EQ_NETLIST_<unit>``
 and the stages of the synthesis it came from by ``EQ_STAGES_<unit>``. A
 block that is not a unit takes its top, file list and parameters from
 ``EQ_TOP_<name>``, ``EQ_LIST_<name>`` and ``EQ_PARAMS_<name>``::
 
   make equiv EQ_UNITS='dgf_tlb dgf_mmu' NPROC=2
-  make equiv EQ_ROUTED=1 EQ_UNITS='dgf_l2 dgf_lsu_sq' NPROC=2
+  make equiv EQ_ROUTED=1 EQ_UNITS='dgf_l2 dgf_lsu' NPROC=2
   make equiv EQ_UNITS=dgf_l2 EQ_PARAMS_dgf_l2=SETS=256 EQ_NETLIST_dgf_l2=PATH
 
 ``make gls`` runs the whole core's synthesized netlist
@@ -892,74 +892,19 @@ expected in reset only and fails the test after it. ``GLS_PROGRAM``
 (``ecall`` by default) names the program and ``GLS_NETLIST`` another
 netlist of the core.
 
-The last runs gave the results below, each on two threads or one of a
-shared machine. Every synthesized unit was proved, and so were the routed
-netlists of the ten units in the table, with dgf_l2 at 256 sets. Every
-proof but those of dgf_decode took the reference's unknown values as
-don't-care. The proof of dgf_intex's routed netlist on the RTL before its
-timing changes was still searching after 1,380 s and was stopped. Of the
-routed layout parts of dgf_issue, the register files, the read ports and the
-st queue were not checked in those runs, nor were those of dgf_lsu.
-``make gls`` passed with ``ecall`` (3,549 cycles compared) and with
-``div_wb_collision`` (27,577 cycles, about eight minutes), and in both
-runs the macros saw unknown controls at 188 edges in reset and none after
-it. After the timing changes to dgf_intex and dgf_fpu, their synthesized
-netlists were proved again (838 s, and 367 s for dgf_fpu, the time in the
-table), and so were the routed netlists of this tree's layouts of dgf_intex
-(148 s, with a wall budget of 900 s), dgf_rename, dgf_issue_slots and seven issue
-queues (budgets of 300 s and 600 s), and ``make gls`` passed again
-with ``ecall`` on the synthesized core of this tree (3,554 cycles, unknown
-macro controls at 188 edges in reset and none after it). That core held the
-integer and FP timing changes but not the other changes of this release.
+The table gives the last proofs. The synthesized netlists of dgf_decode,
+dgf_fpu, dgf_lsu and dgf_issue were proved on the RTL that ships with four
+threads, and those of the other units on the RTL that ships in earlier runs
+of one to eight threads on a shared machine. The routed netlists are those
+of the plain ``make pnr`` run in the implementation chapter, on the RTL that
+ships, each proved with eight threads inside that run (dgf_l2 at 256 sets).
+Both checks were also run once on a netlist with a planted fault, and both
+failed: the proof of dgf_dispatch's routed netlist with two output buffers
+swapped ended not equivalent, and ``make gls`` with two bits of
+``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 On the netlist of the RTL that ships, ``make gls`` passed with ``ecall``
 (3,606 cycles compared, the netlist out of reset after 16 cycles, unknown
 macro controls at 194 edges in reset and none after it).
-On the integrated RTL of this release, the routed netlists of dgf_l2 (44 s),
-dgf_rob (122 s), dgf_dcache (47 s), dgf_mmu (31 s), dgf_icache (14 s),
-dgf_fpu (65 s) and dgf_dispatch (13 s) were proved too, and the layouts of the issue queues came from the RTL
-before this release's queue changes. After dgf_l2 was split into modules
-and its data banks were given a registered port, its synthesized netlist
-was proved again (47 s, the time in the table). dgf_l2, dgf_rename and
-dgf_dcache were then laid out again on their split RTL, and their routed
-netlists were proved with four threads (25 s, 50 s and 15 s, the times in
-the table). dgf_decode's
-synthesized netlist was proved again after the fetch buffer's start marks
-and the fusion fit test (119 s, the time in the table). dgf_decode was
-then laid out on that RTL, and its routed netlist was proved with four
-threads (41 s, the time in the table). dgf_intex with the ALU timing
-changes and dgf_fpu with the FP rounding and FP add timing changes were
-laid out again in the same way, and their routed netlists were proved (42 s,
-and 41 s for dgf_fpu, the time in the table). The parts of dgf_issue and
-dgf_lsu laid out on this tree's RTL (the third results table of the implementation
-chapter) were proved one at a time by ``make equiv EQ_ROUTED=1
-EQ_UNITS=<part>`` with the default wall budget. Their proofs took 8 s
-(dgf_issue_queue_alu0), 14 s (dgf_issue_queue_st), 10 s
-(dgf_issue_queue_fp0), 8 s (dgf_issue_queue_ld), 9 s (dgf_issue_queue_alu1),
-13 s (dgf_issue_queue_alubr), 7 s (dgf_issue_queue_muldiv), 6 s
-(dgf_issue_queue_fp1), 2 s (dgf_issue_slots), 12 s (dgf_lsu_dtlb), 17 s
-(dgf_lsu_lq) and 6 s
-(dgf_issue_ports, whose job names no clock because the part has none), the
-times in the table. On the RTL that ships, the synthesized netlists of
-dgf_fetch and dgf_lsu were proved again (12 s and 34 s), and so were the
-routed netlists of dgf_fetch (15 s with eight threads), dgf_lsu_load (2 s)
-and dgf_lsu_sq (15 s) from their layouts on that RTL, the times in the
-table. On the RTL in which a write of
-``mbuserr`` keeps a bus error that arrives between the CSR instruction's read
-and its write, and the ALU-BR pipe takes the CSR write intent from the rs1
-field, the synthesized netlists of dgf_rob and dgf_intex were proved again
-with four threads (12 s and 25 s), and so were the routed netlists of their
-layouts on that RTL (9 s and 22 s), the times in the table for dgf_rob.
-On the RTL that ships, in which the integer divider's digits travel
-one-hot and enter the quotient a cycle after their choice, the synthesized
-netlist of dgf_intex and the routed netlists of dgf_intex and dgf_fpu were
-proved with four threads (32 s, 31 s and 33 s, the times in the table).
-On the RTL that ships, in which the errors of a CSR write's window and the
-counts since a counter's read are kept, and the ROB reads its head slots by
-bank, the synthesized netlist of dgf_rob and the routed netlist of its
-layout were proved again (33 s and 21 s, the times in the table). The synthesized netlist of dgf_lsu with the load queue's replay pick and forwarding's store ID taken from one-hot vectors was proved with eight threads on a machine loaded far beyond its cores (1,370 s), and so was the routed netlist of dgf_lsu_lq's layout on that RTL (191 s), the times in the table. Both checks
-were also run once on a netlist with a planted fault, and both failed: the
-proof of dgf_dispatch's routed netlist with two output buffers swapped ended not equivalent, and ``make gls`` with two bits of
-``axi_araddr`` swapped reported the difference at cycle 1,031 of ``ecall``.
 
 .. list-table::
    :header-rows: 1
@@ -979,7 +924,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_decode
      - synthesized
-     - 119
+     - 21
      - equivalent
    * - dgf_rename
      - synthesized
@@ -991,7 +936,7 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_issue
      - synthesized
-     - 804
+     - 368
      - equivalent
    * - dgf_intex
      - synthesized
@@ -999,11 +944,11 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_fpu
      - synthesized
-     - 367
+     - 31
      - equivalent
    * - dgf_lsu
      - synthesized
-     - 1370
+     - 61
      - equivalent
    * - dgf_dcache
      - synthesized
@@ -1027,101 +972,53 @@ proof of dgf_dispatch's routed netlist with two output buffers swapped ended not
      - equivalent
    * - dgf_fetch
      - routed
-     - 15
+     - 23
      - equivalent
    * - dgf_icache
      - routed
-     - 14
+     - 5
      - equivalent
    * - dgf_decode
      - routed
-     - 41
+     - 14
      - equivalent
    * - dgf_rename
      - routed
-     - 50
+     - 12
      - equivalent
    * - dgf_dispatch
      - routed
-     - 16
+     - 4
+     - equivalent
+   * - dgf_issue
+     - routed
+     - 309
      - equivalent
    * - dgf_intex
      - routed
-     - 31
+     - 23
      - equivalent
    * - dgf_fpu
      - routed
-     - 33
+     - 30
+     - equivalent
+   * - dgf_lsu
+     - routed
+     - 52
      - equivalent
    * - dgf_dcache
      - routed
-     - 15
+     - 6
      - equivalent
    * - dgf_mmu
      - routed
-     - 39
+     - 8
      - equivalent
    * - dgf_l2 (256 sets)
      - routed
-     - 25
+     - 13
      - equivalent
    * - dgf_rob
      - routed
-     - 21
-     - equivalent
-   * - dgf_issue_queue_alu0
-     - routed
-     - 8
-     - equivalent
-   * - dgf_issue_queue_st
-     - routed
-     - 14
-     - equivalent
-   * - dgf_issue_queue_fp0
-     - routed
-     - 10
-     - equivalent
-   * - dgf_issue_queue_ld
-     - routed
-     - 8
-     - equivalent
-   * - dgf_issue_queue_alu1
-     - routed
-     - 9
-     - equivalent
-   * - dgf_issue_queue_alubr
-     - routed
-     - 13
-     - equivalent
-   * - dgf_issue_queue_muldiv
-     - routed
-     - 7
-     - equivalent
-   * - dgf_issue_queue_fp1
-     - routed
-     - 6
-     - equivalent
-   * - dgf_issue_slots
-     - routed
-     - 2
-     - equivalent
-   * - dgf_issue_ports
-     - routed
-     - 6
-     - equivalent
-   * - dgf_lsu_dtlb
-     - routed
-     - 12
-     - equivalent
-   * - dgf_lsu_load
-     - routed
-     - 2
-     - equivalent
-   * - dgf_lsu_lq
-     - routed
-     - 191
-     - equivalent
-   * - dgf_lsu_sq
-     - routed
-     - 15
+     - 22
      - equivalent

@@ -71,7 +71,7 @@ The test command, as CI runs it, is `make lint test elab`. `.ci/run` installs wh
 | `make measure` | the performance figures below, from runs that share NPROC cores, each stopped after 20 minutes |
 | `make synth` | the core and each unit alone at the ASAP7 slow corner, checked against `syn/figures.tsv` (not in CI) |
 | `make model` | the Murphi protocol models (not in CI) |
-| `make pnr` | each unit, or its parts past 40,000 cells, placed and routed at both corners from its synthesized netlist (not in CI); `doc/implementation.rst` |
+| `make pnr` | every unit placed and routed whole at both corners from its synthesized netlist, dgf_l2 at 128 KiB, and each routed netlist proved equal to its RTL (not in CI); `doc/implementation.rst` |
 | `make equiv` | each unit's synthesized netlist, or with `EQ_ROUTED=1` each routed netlist, proved equal to its RTL (not in CI) |
 | `make gls` | the whole core's synthesized netlist run from unknown values beside the RTL core on one program (not in CI) |
 
@@ -98,8 +98,8 @@ One program runs on the core with `make test TEST_FILTER=core_<name>` (`make tb-
 | Formal proofs | 14 of 14 pass (one of them a bounded check of 20 steps) | all | `make formal` |
 | Deliberate test bugs (31 one-line faults) | 30 of 31 caught, one waived as equivalent (a re-encoded member of the load queue's wait reason, which every use compares by name) | at most two waived | `make mutants` |
 | Line and branch coverage of the RTL, and cover points | lines 98.7%, branches 97.3% (every unit at 90% or more, dgf_rob's branches at 90.3%); 26 of 27 cover points hit and one excluded with its reason (the master holding the AXI write response, which the L2 never does); cover_r_stall, the master holding RREADY low, is not hit (known issues) | 90% and every cover point | `make coverage` |
-| Layout, unit by unit, 2.5 ns at WC and BC | With the port delays on the clock tree at each corner, each of these passes with every net routed, no DRC violation and no negative slack. On the RTL that ships: dgf_decode, dgf_intex, dgf_fpu, dgf_fetch and dgf_rob (worst setup slack at WC 274.0, 324.1, 221.9, 219.2 and 394.0 ps, worst hold slack at BC 8.6, 8.9, 9.4, 8.0 and 9.0 ps), dgf_fetch with its macros moved after placement so that their pin columns lie midway between M5 tracks; the parts dgf_lsu_load, dgf_lsu_lq and dgf_lsu_sq (131.2, 200.9 and 131.9 ps; 9.5, 9.8 and 9.7 ps); and the issue queues alu0, st, fp0, ld, alu1, alubr, muldiv and fp1 (dgf_issue_queue_<name>; 224.6 to 665.8 ps; 8.3 to 10.2 ps). On RTL that is unchanged in the design that ships: dgf_l2 (256 sets), dgf_rename, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb, and dgf_dcache on its RTL before its miss registers took their fields from every lookup. dgf_lsu_storeset fails with 510 router DRC violations (older RTL). The parts dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out again, and the operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops not at all | every unit | `make pnr` |
-| Equivalence of netlists with the RTL | the routed netlists of dgf_decode, dgf_intex, dgf_fpu, dgf_fetch, dgf_rob, dgf_lsu_load, dgf_lsu_lq, dgf_lsu_sq and the eight issue queues on the RTL that ships, and of dgf_l2, dgf_rename, dgf_dcache, dgf_mmu, dgf_icache, dgf_dispatch, dgf_issue_slots, dgf_issue_ports and dgf_lsu_dtlb from the layouts named in the row above; the synthesized netlists of all 14 units, on older RTL for the units that this release changed (dgf_decode, dgf_fpu, dgf_lsu and dgf_issue), whose routed netlists are proved instead; the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset were not proved | every routed netlist | `make equiv` |
+| Layout, unit by unit, 2.5 ns at WC and BC | Every unit whole, at full size but for dgf_l2 at 256 sets (128 KiB), with the port delays on the clock tree at each corner: all 13 pass with every net routed, no DRC violation, no negative slack and the routed netlist proved. Worst setup slack at WC 110.0 ps (dgf_rename), worst hold slack at BC 5.5 ps (dgf_mmu); dgf_issue 208,968 cells and dgf_lsu 118,161 after layout. One plain run after `make synth` on a clean checkout of the RTL that ships, 46 minutes on eight cores | every unit | `make pnr` |
+| Equivalence of netlists with the RTL | the routed netlists of all 13 units from the run in the row above, and the synthesized netlists of all 14 units of `make synth` but the whole core, all on the RTL that ships | every routed netlist | `make pnr`, `make equiv` |
 | Gate-level test of the synthesized core from unknown values | passes on ecall (3,606 cycles) with the netlist of the RTL that ships: every valid and ready output known from the first cycle after reset and equal to the RTL core's, the netlist out of reset after 16 cycles and no macro control unknown after reset | one program | `make gls` |
 
 `doc/implementation.rst` and the netlist checks section of `doc/verification.rst` give each unit's layout and proof, and the RTL it was run on.
@@ -175,7 +175,7 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - Straight-line code with one load and one store in every eight macro-ops runs at 2.53 macro-ops a cycle, against 3.93 for the same code with each store replaced by an ALU instruction (both run by hand, not in `make measure`), because loads and the store drain share the D-cache's one tag port. straight_mix, with two loads and one store in sixteen macro-ops, reaches 3.96 and loses the rest at its loop's closing branch.
 - By the micro-BTB's counter rules, a branch that is taken on every other trip keeps its entry's counter between 1 and 2, or between 0 and 1, by its history. In the first case every trip is overridden, and in the second every taken trip, so the decrement on a direction override helps only patterns with two or more taken trips in a row (core_ubtb_alternating accepts either case).
 - The core is 499,713 cells after `make synth`, 287 under the limit of 500,000, and whole-core runs on RTL that differs by a few hundred cells differ by up to about 5,500 cells (498,000 to 503,487 over 12 forms of the integer divider that take 36,789 to 37,393 cells in dgf_intex alone). Units alone over their shares of the plan (area table above): dgf_issue (the two register files take about 97,000 cells), dgf_lsu (96,951 cells, where the store queue's data and addresses stay in flops because forwarding reads every entry), dgf_l2, dgf_dcache, dgf_dispatch, dgf_rename and dgf_decode.
-- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 213.3 ps, led by the issue queues' free entries from the load queue's state, and the ROB's event array and the store queue's entry flags from rename's output valid (table above). Synthesis leaves the nets that drive many register pins for layout to buffer and counts them as built, while `make synth` times the netlist as written, so the figure moves by up to about 250 ps with changes away from the leading paths; the same RTL always gives the same figure. Alone, dgf_fpu misses by 94.8 ps (the FMA's last stage); the other units meet the clock. Each unit that `make pnr` passes meets the clock at both corners after layout.
+- Setup timing at the slow corner misses the 2.5 ns clock with ideal wires (`make synth`): the whole core by 213.3 ps, led by the issue queues' free entries from the load queue's state, and the ROB's event array and the store queue's entry flags from rename's output valid (table above). Synthesis leaves the nets that drive many register pins for layout to buffer and counts them as built, while `make synth` times the netlist as written, so the figure moves by up to about 250 ps with changes away from the leading paths; the same RTL always gives the same figure. Alone, dgf_fpu misses by 94.8 ps (the FMA's last stage); the other units meet the clock. After layout every unit meets the clock at both corners (`make pnr`).
 - The branch-free filter reads a released block's upper address bits through the FTQ's branch-record port, to save the cells of a port of its own. In a cycle in which a branch record is written, a block with a branch clears every entry with its low bits in either region, and a block without one is not inserted, so loops whose blocks are released as records are written gate less (sieve's gated blocks fell from 108 to 36, counted by event 14 in a run outside `make test`). This costs power, never a prediction.
 - The filter programs that show a block with a branch gated depend on where their code lies: core_filter_mode_switch places its loops at a fixed offset, and its first case (an `mret` from bare M-mode into Sv39) never showed the fault on the RTL before the filter's clear on the commit flush, although its second case (a trap back into M-mode) and core_filter_satp_switch did.
 - The TLB checker's flush property remembers only the last address flushed by `sfence.vma`, so a second flush by address before any walk answers drops the first from the check, and any walk answer ends the check, also one for another page. The ITLB's form of the property, where a hit answers the lookup of the cycle before, is checked in simulation and bounded to 20 steps in `make formal` (tlb bmc_split), not proved: induction stops on unreachable states of the lookup registers.
@@ -190,8 +190,8 @@ Each line names a failing target, a missed figure or a feature not yet built, wi
 - In core_lsu_forward_lq_full, about 90 forwarding cases wait for late store data, but event 17 (loads held for store data) counts 7. Either those loads wait in a stage that the event does not count, or the event undercounts; this has not been traced in the RTL.
 - The TLBs hold no ASID: every `sfence.vma` and `satp` write flushes every address space (stated in the memory chapter).
 - Decode checks TSR, TW and TVM at commit, not in decode.
-- `make pnr` fails on dgf_lsu_storeset with 510 router DRC violations at the pins of its fakeregfile_128x64 macros, with a 10 um halo (older RTL). dgf_fetch failed the same way until its macros were moved after placement so that their pin columns lie midway between M5 tracks; that move is applied to dgf_fetch alone. Layout still adds 40 to 100% to the cells of several units (dgf_l2 17,555 to 34,070 and dgf_rename 28,754 to 45,592 after their splits, about 11,300 and 12,000 of them hold buffers, and dgf_rob 33,352 to 47,752), although the ports are now timed against the clock tree at each corner; where those buffers sit has not been examined. dgf_issue_regfile_int and dgf_issue_regfile_fp were not laid out on this tree. The operand selection of dgf_issue_read and the logic of the dgf_issue and dgf_lsu tops have no layout part, because they have no size parameter and hold the register files or the queues.
-- `make equiv` has not proved the routed netlists of dgf_issue_regfile_int, dgf_issue_regfile_fp and dgf_lsu_storeset, and the routed netlists of units not laid out again were proved on older RTL. The whole core is proved unit by unit, not as one block.
+- Layout adds 48 to 89% to the cells of dgf_rob, dgf_dcache, dgf_rename, dgf_dispatch and dgf_l2, most of them hold buffers (dgf_l2 17,555 to 33,221 cells, with 10,589 hold buffers inserted), although the ports are timed against the clock tree at each corner; where those buffers sit has not been examined.
+- The whole core is proved unit by unit, not as one block.
 - `make gls` compares the netlist with the RTL core at the core's outputs, not with the reference model directly, because the netlist has no retire trace, and runs one program (ecall).
 - The reference model reads the page tables on every access, so a program that changes a PTE without `sfence.vma` is checkable only where the core must read that PTE again (a store to a page whose D bit is clear); a core that rightly keeps using a stale translation elsewhere would be reported as a mismatch.
 - The Spike comparison (`make test`, refcheck) leaves out misaligned accesses, which this Spike build traps and offers no option for (the model's split accesses are checked by splitcheck instead), programs that use the testbench's interrupt and timer devices, and programs that read the programmable counters; those run only on the core against the reference model.
