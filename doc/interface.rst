@@ -603,7 +603,9 @@ or resource, or states that the order is free.
        reported). An SC checks its address (range, translation, PMP and
        I/O) before its reservation, so an SC that would fault traps even
        without one. The reserved line is held from eviction for 128 cycles
-       after the LR commits, so a constrained LR/SC loop succeeds.
+       after the LR reads it, so a constrained LR/SC loop succeeds; a
+       refill that evicts the line in the cycle the LR reads it ends the
+       reservation, and the SC fails.
    * - A misaligned store crossing into a page without permission
      - The whole store faults and no byte is written, on either page. See
        `Addresses and exception values`_.

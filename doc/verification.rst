@@ -13,13 +13,15 @@ time and device reads, are taken from the core and applied to the model.
 
 A failed SC is checked against the reservation rule of the interface
 chapter. The D-cache evicts into the L2 inside the core, so the testbench
-cannot see an eviction of the reserved line, and the 128-cycle hold rules
-one out until then. The monitor keeps the commit cycle of the latest LR and
-drops the model's reservation only for an SC that fails 128 or more cycles
-after it. Counting the LR's own commit cycle as the first of the hold gives
-the core the one cycle that the rule leaves open. A trap, an interrupt, an
-SC or a reset ends the reservation in the model as in the core. Any other
-failed SC that the model completes is a mismatch.
+cannot see an eviction of the reserved line. The monitor keeps the commit
+cycle of the latest LR and drops the model's reservation only for an SC
+that fails 128 or more cycles after it. A trap, an interrupt, an SC or a
+reset ends the reservation in the model as in the core. Any other failed SC
+that the model completes is a mismatch, also two that the rule allows: the
+core's hold starts when the LR reads the line in the D-cache, before the LR
+commits, so it ends before the monitor's 128 cycles do, and a refill that
+evicts the line in the cycle the LR reads it ends the reservation at once.
+Both are listed in the README's known issues.
 
 The model itself is compared with Spike's commit log on every program that
 Spike can run, and its floating-point routines with SoftFloat on vectors over

@@ -208,8 +208,9 @@ module dgf_tb_commit_monitor
   endfunction
 
   // The D-cache evicts into the L2 inside the core, so no eviction of the reserved line shows at
-  // the ports, and one inside the hold is itself a fault. The hold is taken to start in the LR's
-  // own commit cycle, the reading that lets an SC fail 128 cycles after it.
+  // the ports. The hold is counted here from the LR's commit cycle. The core counts it from the
+  // LR's read in the D-cache, before the commit, and a refill that evicts the line in that cycle
+  // ends the reservation, so an SC failed by either is reported here although the core may fail it.
   function automatic bit sc_may_fail();
     return !reservation_held || cycle - reservation_cycle >= HoldCycles;
   endfunction
